@@ -1,0 +1,118 @@
+# Durant-MAP build targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := all
+
+TOP := dmp_top
+RTL_LIST := rtl/dmp.f
+MACRO_LIST := rtl/dmp_sram_macros.f
+WAIVERS := $(wildcard rtl/lint_waivers.vlt)
+SRAM_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+PYTHON ?= python3
+
+# Units whose mutants run in CI, named as in dv/mutants/mutants.tsv
+MUTANT_UNITS :=
+
+# Unit or reduced-size top taken through the layout flow
+PNR_TOP ?= dmp_slot_scheduler
+PNR_PARAMS ?=
+
+# Yosys abc can hang on a long TMPDIR or an unset TERM
+export TMPDIR := /tmp
+export TERM := xterm
+
+.PHONY: all lint format-check test elab mutants mutant-units model formal coverage synth pnr clean
+
+all: lint elab test
+
+# Lint the behavioral build and the SRAM macro build
+lint: format-check
+	@echo "lint: verilator -Wall, behavioral RAMs"
+	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f $(RTL_LIST)
+	@test -d "$(SRAM_MODELS)" || { echo "lint: SRAM models not found in $(SRAM_MODELS)"; exit 1; }
+	@echo "lint: verilator -Wall, SRAM macros"
+	verilator --lint-only -Wall -Wno-SPECIFYIGN -Wno-EOFNEWLINE -DDMP_SRAM_MACROS \
+	  --top-module $(TOP) $(WAIVERS) -f $(RTL_LIST) -f $(MACRO_LIST) -y $(SRAM_MODELS)
+	@echo "lint: slang, behavioral RAMs"
+	slang -q -Werror --top $(TOP) -f $(RTL_LIST)
+	@echo "lint: slang, SRAM macros"
+	slang -q -Werror --top $(TOP) -DDMP_SRAM_MACROS -f $(RTL_LIST) -f $(MACRO_LIST) \
+	  -y $(SRAM_MODELS) --libext .v
+	@echo "lint: passed"
+
+# Check Verible formatting of every SystemVerilog file
+format-check:
+	@echo "lint: verible-verilog-format"
+	@mkdir -p build/lint
+	@files=$$(find rtl dv -name '*.sv' -o -name '*.svh' | sort); \
+	test -n "$$files" || { echo "lint: no SystemVerilog files found"; exit 1; }; \
+	bad=0; \
+	for file in $$files; do \
+	  if ! verible-verilog-format "$$file" > build/lint/formatted.sv; then \
+	    echo "lint: verible cannot format $$file"; bad=1; \
+	  elif ! diff -u "$$file" build/lint/formatted.sv > build/lint/format.diff; then \
+	    echo "lint: $$file is not formatted, first differences:"; \
+	    head -n 12 build/lint/format.diff; bad=1; \
+	  fi; \
+	done; \
+	echo "lint: $$(echo $$files | wc -w) files checked for format"; \
+	exit $$bad
+
+test:
+	$(PYTHON) dv/run_tests.py
+
+elab:
+	@mkdir -p build/elab
+	yosys -q -l build/elab/yosys.log -c syn/elab.tcl
+
+mutants:
+	bash dv/mutants/run.sh $(MUTANT_UNITS)
+
+mutant-units:
+	@echo $(MUTANT_UNITS)
+
+# Murphi models
+-include dv/murphi/model.mk
+ifeq ($(wildcard dv/murphi/model.mk),)
+model:
+	@echo "model: dv/murphi/model.mk is missing"
+	@exit 1
+endif
+
+formal:
+	bash dv/formal/run.sh
+
+# Line and branch coverage of rtl/ over the whole regression
+coverage:
+	@rm -rf build/coverage
+	@mkdir -p build/coverage
+	$(PYTHON) dv/run_tests.py --coverage || echo "coverage: the regression failed, coverage is reported anyway" > build/coverage/failed
+	verilator_coverage --write build/coverage/merged.dat build/coverage/tests/*.dat
+	verilator_coverage --write-info build/coverage/merged.info build/coverage/merged.dat
+	@awk -F'[:,]' ' \
+	  /^SF:/ { keep = ($$2 ~ /(^|\/)rtl\//) } \
+	  keep && /^DA:/ { lines++; if ($$3 > 0) lines_hit++ } \
+	  keep && /^BRDA:/ { branches++; if ($$5 != "-" && $$5 > 0) branches_hit++ } \
+	  END { \
+	    if (lines == 0) { print "coverage: no rtl/ lines in the coverage data"; exit 1 } \
+	    printf "coverage: rtl/ lines %d of %d (%.1f%%)\n", lines_hit, lines, 100 * lines_hit / lines; \
+	    if (branches == 0) print "coverage: no rtl/ branches in the coverage data"; \
+	    else printf "coverage: rtl/ branches %d of %d (%.1f%%)\n", branches_hit, branches, 100 * branches_hit / branches } \
+	  ' build/coverage/merged.info
+	verilator_coverage --annotate build/coverage/annotated --annotate-min 1 build/coverage/merged.dat
+	@if [ -f build/coverage/failed ]; then cat build/coverage/failed; exit 1; fi
+
+synth:
+	bash syn/synth.sh
+
+# Layout of one unit or a reduced-size top with the stock flow
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p build/pnr
+	$(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)"
+	bash syn/pnr_report.sh build/pnr $(PNR_TOP)
+
+clean:
+	rm -rf build
