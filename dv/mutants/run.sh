@@ -1,0 +1,128 @@
+#!/usr/bin/env bash
+# Mutant run
+
+set -u
+cd "$(dirname "$0")/../.."
+table=dv/mutants/mutants.tsv
+units=" $* "
+work=build/mutants
+python=${PYTHON:-python3}
+
+if [ -z "${*}" ]; then
+  echo "mutants: no unit is enabled (MUTANT_UNITS is empty), so no mutant was run"
+  exit 0
+fi
+if [ ! -f "$table" ]; then
+  echo "mutants: $table is missing"
+  exit 1
+fi
+
+# Select the rows of the enabled units
+rows=$(awk -F'\t' -v units="$units" \
+  '!/^#/ && $1 != "id" && NF >= 8 && index(units, " " $2 " ")' "$table")
+waivers=$(awk -F'\t' '!/^#/ && $1 != "id" && $9 != ""' "$table" | wc -l)
+if [ -z "$rows" ]; then
+  echo "mutants: the table has no row for the enabled units:$units"
+  exit 1
+fi
+mkdir -p "$work"
+
+# Share compiled objects between the copies
+export CCACHE_DIR="$PWD/build/ccache"
+
+# Copy the tree, leaving the main build folder alone
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  cp -a rtl dv "$1/"
+}
+
+# Run each test on an unchanged copy first
+baseline_failed=0
+copy_tree "$work/baseline"
+for test in $(printf '%s\n' "$rows" | cut -f8 | sort -u); do
+  if [ "$test" = "-" ]; then
+    echo "mutants: a row of the enabled units names no test"
+    baseline_failed=1
+    continue
+  fi
+  echo "mutants: baseline $test"
+  (cd "$work/baseline" && "$python" dv/run_tests.py --bench "${test%%/*}" --test "${test#*/}" \
+    > "../baseline.${test//\//.}.log" 2>&1)
+  if [ "$(cut -f1 "$work/baseline/build/logs/results.tsv" 2>/dev/null | sort -u)" != "PASS" ]; then
+    echo "mutants: $test fails without a mutant, see $work/baseline.${test//\//.}.log"
+    baseline_failed=1
+  fi
+done
+if [ "$baseline_failed" -ne 0 ]; then
+  echo "mutants: no mutant was run"
+  exit 1
+fi
+
+killed=0
+survived=0
+waived=0
+no_build=0
+timed_out=0
+gone=0
+total=0
+while IFS=$'\t' read -r id unit class file line old new test waiver; do
+  total=$((total + 1))
+  copy="$work/$id"
+  copy_tree "$copy"
+
+  # Apply the mutant at its line, or at the one line that still holds its text
+  if ! OLD="$old" NEW="$new" awk -v at="$line" '
+      function stripped(text) { gsub(/^[ \t]+|[ \t]+$/, "", text); return text }
+      { lines[NR] = $0; if (stripped($0) == ENVIRON["OLD"]) { hits++; last = NR } }
+      END {
+        target = (stripped(lines[at]) == ENVIRON["OLD"]) ? at : (hits == 1 ? last : 0)
+        if (!target) exit 1
+        text = lines[target]
+        start = index(text, ENVIRON["OLD"])
+        lines[target] = substr(text, 1, start - 1) ENVIRON["NEW"] \
+          substr(text, start + length(ENVIRON["OLD"]))
+        for (i = 1; i <= NR; i++) print lines[i] > FILENAME ".mutant"
+      }' "$copy/$file"; then
+    echo "$id  GONE       $file:$line  the line is no longer in the file"
+    gone=$((gone + 1))
+    rm -rf "$copy"
+    continue
+  fi
+  mv "$copy/$file.mutant" "$copy/$file"
+
+  # Build the bench from the copy and run the test
+  (cd "$copy" && "$python" dv/run_tests.py --bench "${test%%/*}" --test "${test#*/}" \
+    > ../"$id.log" 2>&1)
+  statuses=$(cut -f1 "$copy/build/logs/results.tsv" 2>/dev/null | sort -u | tr '\n' ' ')
+  case "$statuses" in
+    *"BUILD FAILED"*) result="NO BUILD"; no_build=$((no_build + 1)) ;;
+    *FAIL*) result="KILLED"; killed=$((killed + 1)) ;;
+    *TIMEOUT*) result="TIMEOUT"; timed_out=$((timed_out + 1)) ;;
+    "PASS ")
+      if [ -n "$waiver" ]; then
+        result="WAIVED"
+        waived=$((waived + 1))
+      else
+        result="SURVIVED"
+        survived=$((survived + 1))
+      fi
+      ;;
+    *) result="NO RESULT"; no_build=$((no_build + 1)) ;;
+  esac
+  printf '%s  %-9s  %s:%s  %s  (%s)\n' "$id" "$result" "$file" "$line" "$test" "$new"
+  [ "$result" = "KILLED" ] && [ -z "${KEEP_MUTANTS:-}" ] && rm -rf "$copy"
+done <<< "$rows"
+
+echo "mutants: $total run, $killed killed, $survived survived, $waived waived," \
+  "$no_build did not build, $timed_out timed out, $gone lines gone"
+status=0
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: $waivers waivers in the table, at most 2 are allowed"
+  status=1
+fi
+if [ $((survived + no_build + timed_out + gone)) -gt 0 ]; then
+  echo "mutants: failed, every enabled mutant must be killed or waived"
+  status=1
+fi
+exit $status
