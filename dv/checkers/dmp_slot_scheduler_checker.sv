@@ -1,0 +1,145 @@
+// Slot scheduler checker
+
+module dmp_slot_scheduler_checker
+  import dmp_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          init_sched_ready,
+    input logic          [NUM_PORTS-1:0] parser_sched_valid_p2,
+    input dmp_desc_t     [NUM_PORTS-1:0] parser_sched_desc_p2,
+    input logic                          regs_sched_cmd_valid,
+    input dmp_host_cmd_t                 regs_sched_cmd,
+    input logic                          sched_regs_cmd_taken,
+    input dmp_token_t                    sched_table_token_s0,
+    input logic          [NUM_PORTS-1:0] pending_valid_q
+);
+
+  localparam int unsigned LAST_SLOT = SLOT_PERIOD - 1;
+  localparam int unsigned MAX_WAIT = SLOT_PERIOD - 1;
+
+  logic      [   SLOT_W-1:0]             expect_slot_q;
+  logic      [NUM_PORTS-1:0]             expect_pending_q;
+  logic      [NUM_PORTS-1:0][SLOT_W-1:0] expect_age_q;
+  dmp_desc_t [NUM_PORTS-1:0]             expect_desc_q;
+  logic      [   SLOT_W-1:0]             host_wait_q;
+
+  logic      [NUM_PORTS-1:0]             expect_leave;
+  logic                                  token_frame;
+  logic                                  token_from_pending;
+  logic                                  token_from_parser;
+  logic                                  token_matches;
+
+  // Count slots from the cycle ready rises
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_slot_q <= '0;
+    end else if (init_sched_ready) begin
+      expect_slot_q <= (32'(expect_slot_q) == LAST_SLOT) ? '0 : expect_slot_q + 1'b1;
+    end
+  end
+
+  // Follow each port descriptor from arrival to its slot
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      expect_leave[port] = (expect_pending_q[port] || parser_sched_valid_p2[port])
+          && (32'(expect_slot_q) == port);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_pending_q <= '0;
+      expect_age_q     <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (expect_leave[port]) begin
+          expect_pending_q[port] <= 1'b0;
+          expect_age_q[port]     <= '0;
+        end else if (parser_sched_valid_p2[port]) begin
+          expect_pending_q[port] <= 1'b1;
+          expect_age_q[port]     <= SLOT_W'(1);
+        end else if (expect_pending_q[port]) begin
+          expect_age_q[port] <= expect_age_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (parser_sched_valid_p2[port]) begin
+        expect_desc_q[port] <= parser_sched_desc_p2[port];
+      end
+    end
+  end
+
+  // Count host slots missed by a waiting command
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_wait_q <= '0;
+    end else if (regs_sched_cmd_valid && !sched_regs_cmd_taken) begin
+      host_wait_q <= host_wait_q + 1'b1;
+    end else begin
+      host_wait_q <= '0;
+    end
+  end
+
+  // Compare the frame token with the expected descriptor
+  always_comb begin
+    token_frame = sched_table_token_s0.valid && !sched_table_token_s0.host;
+    token_from_pending = expect_pending_q[sched_table_token_s0.port]
+        && (sched_table_token_s0.slot_wait == expect_age_q[sched_table_token_s0.port])
+        && (sched_table_token_s0.desc == expect_desc_q[sched_table_token_s0.port]);
+    token_from_parser = !expect_pending_q[sched_table_token_s0.port]
+        && parser_sched_valid_p2[sched_table_token_s0.port]
+        && (sched_table_token_s0.slot_wait == '0)
+        && (sched_table_token_s0.desc == parser_sched_desc_p2[sched_table_token_s0.port]);
+    token_matches = (32'(expect_slot_q) == 32'(sched_table_token_s0.port))
+        && (token_from_pending || token_from_parser);
+  end
+
+  // Frames arrive only after ready
+  assert property (@(posedge clk) disable iff (!rst_n) !init_sched_ready |-> !(|parser_sched_valid_p2));
+
+  // Tap rule keeps every pending register free for the next descriptor
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    assert property (@(posedge clk) disable iff (!rst_n)
+        parser_sched_valid_p2[port] |-> !pending_valid_q[port]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        expect_leave[port] |-> token_frame && (32'(sched_table_token_s0.port) == port));
+  end
+
+  // Frame tokens leave in their own slot with the wait they spent
+  assert property (@(posedge clk) disable iff (!rst_n) token_frame |-> token_matches);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_frame |-> 32'(sched_table_token_s0.slot_wait) <= MAX_WAIT);
+
+  // Host tokens take slot 8 only, within one period
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_regs_cmd_taken == (sched_table_token_s0.valid && sched_table_token_s0.host));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_regs_cmd_taken |-> regs_sched_cmd_valid && (32'(expect_slot_q) == HOST_SLOT)
+          && (sched_table_token_s0.cmd == regs_sched_cmd));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_sched_cmd_valid && (32'(expect_slot_q) == HOST_SLOT) |-> sched_regs_cmd_taken);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(host_wait_q) <= MAX_WAIT);
+
+  // Idle slots carry no token
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|expect_leave) && !sched_regs_cmd_taken |-> !sched_table_token_s0.valid);
+
+endmodule
+
+bind dmp_slot_scheduler dmp_slot_scheduler_checker u_slot_scheduler_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .init_sched_ready     (init_sched_ready),
+    .parser_sched_valid_p2(parser_sched_valid_p2),
+    .parser_sched_desc_p2 (parser_sched_desc_p2),
+    .regs_sched_cmd_valid (regs_sched_cmd_valid),
+    .regs_sched_cmd       (regs_sched_cmd),
+    .sched_regs_cmd_taken (sched_regs_cmd_taken),
+    .sched_table_token_s0 (sched_table_token_s0),
+    .pending_valid_q      (pending_valid_q)
+);
