@@ -22,24 +22,32 @@ PNR_PARAMS ?=
 export TMPDIR := /tmp
 export TERM := xterm
 
-.PHONY: all lint format-check test elab mutants mutant-units model formal coverage synth pnr clean
+.PHONY: all lint lint-verilator lint-slang format-check test elab mutants mutant-units model formal coverage synth pnr clean
 
 all: lint elab test
 
-# Lint the behavioral build and the SRAM macro build
-lint: format-check
+# Lint the behavioral build and the SRAM macro build, reporting every failure
+lint:
+	@$(MAKE) --no-print-directory -k lint-verilator lint-slang format-check
+	@echo "lint: passed"
+
+# The PDK models of the SRAM macros contain specify blocks and lack a final
+# newline, so those two rules are off in the macro build only.
+lint-verilator:
 	@echo "lint: verilator -Wall, behavioral RAMs"
 	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f $(RTL_LIST)
 	@test -d "$(SRAM_MODELS)" || { echo "lint: SRAM models not found in $(SRAM_MODELS)"; exit 1; }
 	@echo "lint: verilator -Wall, SRAM macros"
 	verilator --lint-only -Wall -Wno-SPECIFYIGN -Wno-EOFNEWLINE -DDMP_SRAM_MACROS \
 	  --top-module $(TOP) $(WAIVERS) -f $(RTL_LIST) -f $(MACRO_LIST) -y $(SRAM_MODELS)
+
+lint-slang:
 	@echo "lint: slang, behavioral RAMs"
 	slang -q -Werror --top $(TOP) -f $(RTL_LIST)
+	@test -d "$(SRAM_MODELS)" || { echo "lint: SRAM models not found in $(SRAM_MODELS)"; exit 1; }
 	@echo "lint: slang, SRAM macros"
 	slang -q -Werror --top $(TOP) -DDMP_SRAM_MACROS -f $(RTL_LIST) -f $(MACRO_LIST) \
 	  -y $(SRAM_MODELS) --libext .v
-	@echo "lint: passed"
 
 # Check Verible formatting of every SystemVerilog file
 format-check:

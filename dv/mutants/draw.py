@@ -178,8 +178,15 @@ def options_for(code, kind, start, end):
             put("stick-bit", 0, len(region), " '0")
             put("stick-bit", 0, len(region), " '1")
         else:
-            put("stick-bit", 0, len(region), f" ({value}) | 1'b1")
-            put("stick-bit", 0, len(region), f" ({value}) & ~1'b1")
+            literal = re.fullmatch(r"'([01])|(\d+'[dhb])?([0-9a-fA-F_]+)", value)
+            low_bit = None
+            if literal:
+                low_bit = int(literal.group(1) or int(literal.group(3).replace("_", ""), {
+                    "d": 10, "h": 16, "b": 2}[(literal.group(2) or "'d")[-1]]) & 1)
+            if low_bit != 1:
+                put("stick-bit", 0, len(region), f" ({value}) | 1'b1")
+            if low_bit != 0:
+                put("stick-bit", 0, len(region), f" ({value}) & ~1'b1")
 
     return [(operator, new) for operator, new in found if new != code]
 
