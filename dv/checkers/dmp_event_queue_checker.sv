@@ -1,0 +1,179 @@
+// Event queue checker
+
+module dmp_event_queue_checker
+  import dmp_pkg::*;
+#(
+    parameter int unsigned QUEUE_RECORDS = QUEUE_DEPTH,
+    parameter int unsigned HELD_W = 12,
+    parameter int unsigned STAGE_COUNT_W = 5,
+    parameter int unsigned STAGE_BOUND = 11
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic        [RECORDS_PER_CYCLE-1:0] sup_queue_valid,
+    input dmp_record_t [RECORDS_PER_CYCLE-1:0] sup_queue_record,
+    input logic                                regs_units_count_clear,
+    input logic                                queue_regs_head_valid,
+    input dmp_record_t                         queue_regs_head,
+    input logic        [    QUEUE_LEVEL_W-1:0] queue_regs_level,
+    input logic        [          COUNT_W-1:0] queue_regs_drop_count,
+    input logic                                queue_pop,
+    input logic        [RECORDS_PER_CYCLE-1:0] arrival_accept,
+    input logic        [RECORDS_PER_CYCLE-1:0] arrival_drop,
+    input logic        [                  1:0] arrival_accept_count,
+    input logic        [           HELD_W-1:0] queue_held_q,
+    input logic        [    STAGE_COUNT_W-1:0] stage_count_q,
+    input logic        [                  2:0] drain_count,
+    input logic        [                  3:0] bank_write,
+    input logic        [                  3:0] bank_read,
+    input logic        [                  7:0] head_bypass,
+    input logic        [                  7:0] head_land,
+    input logic        [                  2:0] head_slot
+);
+
+  localparam int unsigned STAGE_DEPTH = 16;
+
+  logic [7:0] slot_loaded_q;
+  logic [1:0] accept_count_q;
+  logic       head_loaded;
+  logic       held_matches_level;
+  logic       stage_fits;
+
+  // Track which head slots hold a landed record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_loaded_q  <= '0;
+      accept_count_q <= '0;
+    end else begin
+      accept_count_q <= arrival_accept_count;
+      for (int slot = 0; slot < 8; slot++) begin
+        if (head_bypass[slot] || head_land[slot]) begin
+          slot_loaded_q[slot] <= 1'b1;
+        end else if (queue_pop && (head_slot == 3'(slot))) begin
+          slot_loaded_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign head_loaded = slot_loaded_q[head_slot];
+  assign held_matches_level = queue_held_q - HELD_W'(queue_regs_level) == HELD_W'(accept_count_q);
+  assign stage_fits = (STAGE_COUNT_W + 1)'(stage_count_q) + (STAGE_COUNT_W + 1)'(arrival_accept_count)
+      <= (STAGE_COUNT_W + 1)'(STAGE_DEPTH) + (STAGE_COUNT_W + 1)'(drain_count);
+
+`ifdef FORMAL
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (queue_regs_level <= QUEUE_LEVEL_W'(QUEUE_RECORDS));
+      assert (queue_held_q <= HELD_W'(QUEUE_RECORDS));
+      assert (stage_fits);
+      assert (stage_count_q <= STAGE_COUNT_W'(STAGE_BOUND));
+      assert (queue_regs_head_valid == (queue_regs_level != '0));
+      assert (!queue_regs_head_valid || head_loaded);
+      assert ((bank_write & bank_read) == '0);
+      assert (held_matches_level);
+      assert ((arrival_accept & arrival_drop) == '0);
+    end
+  end
+
+`else
+
+  level_within_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_regs_level <= QUEUE_LEVEL_W'(QUEUE_RECORDS) && queue_held_q <= HELD_W'(QUEUE_RECORDS));
+
+  staging_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_fits);
+
+  staging_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_count_q <= STAGE_COUNT_W'(STAGE_BOUND));
+
+  head_valid_matches_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_regs_head_valid == (queue_regs_level != '0));
+
+  head_slot_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_regs_head_valid |-> head_loaded);
+
+  bank_single_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0);
+
+  level_counts_after_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) held_matches_level);
+
+  arrival_accepted_or_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arrival_accept | arrival_drop) == sup_queue_valid && (arrival_accept & arrival_drop) == '0);
+
+  drop_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrival_drop[0] |-> queue_held_q == HELD_W'(QUEUE_RECORDS));
+
+  // Follow accepted records in arrival order and compare the head
+  dmp_record_t expected_records[$];
+  logic [COUNT_W-1:0] expected_drop_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_records.delete();
+      expected_drop_count <= '0;
+    end else begin
+      if (queue_regs_head_valid) begin
+        head_in_arrival_order :
+        assert (expected_records.size() != 0 && queue_regs_head == expected_records[0])
+        else $error("event queue head %p is not the oldest record", queue_regs_head);
+      end
+      if (queue_pop && expected_records.size() != 0) begin
+        void'(expected_records.pop_front());
+      end
+      for (int position = 0; position < RECORDS_PER_CYCLE; position++) begin
+        if (arrival_accept[position]) begin
+          expected_records.push_back(sup_queue_record[position]);
+        end
+      end
+      drop_count_matches :
+      assert (queue_regs_drop_count == expected_drop_count)
+      else
+        $error(
+            "event queue drop count %0d, expected %0d", queue_regs_drop_count, expected_drop_count
+        );
+      if (regs_units_count_clear) begin
+        expected_drop_count <= '0;
+      end else begin
+        expected_drop_count <= expected_drop_count + COUNT_W'($countones(arrival_drop));
+      end
+    end
+  end
+
+`endif
+
+endmodule
+
+bind dmp_event_queue dmp_event_queue_checker #(
+    .QUEUE_RECORDS(QUEUE_RECORDS),
+    .HELD_W       (HELD_W),
+    .STAGE_COUNT_W(STAGE_COUNT_W)
+) u_event_queue_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .sup_queue_valid       (sup_queue_valid),
+    .sup_queue_record      (sup_queue_record),
+    .regs_units_count_clear(regs_units_count_clear),
+    .queue_regs_head_valid (queue_regs_head_valid),
+    .queue_regs_head       (queue_regs_head),
+    .queue_regs_level      (queue_regs_level),
+    .queue_regs_drop_count (queue_regs_drop_count),
+    .queue_pop             (queue_pop),
+    .arrival_accept        (arrival_accept),
+    .arrival_drop          (arrival_drop),
+    .arrival_accept_count  (arrival_accept_count),
+    .queue_held_q          (queue_held_q),
+    .stage_count_q         (stage_count_q),
+    .drain_count           (drain_count),
+    .bank_write            (bank_write),
+    .bank_read             (bank_read),
+    .head_bypass           (head_bypass),
+    .head_land             (head_land),
+    .head_slot             (head_slot)
+);
