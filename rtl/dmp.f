@@ -11,5 +11,7 @@ rtl/dmp_state_rmw.sv
 rtl/dmp_supervision.sv
 rtl/dmp_verdict.sv
 rtl/dmp_event_queue.sv
+rtl/dmp_regs_pkg.sv
+rtl/dmp_regs_irq.sv
 rtl/dmp_regs.sv
 rtl/dmp_top.sv
