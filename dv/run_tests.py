@@ -6,6 +6,7 @@ import fnmatch
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -230,6 +231,12 @@ def main():
                         help="processor cores to use (default: all, or DMP_JOBS)")
     args = parser.parse_args()
     os.chdir(ROOT)
+
+    # Share compiled objects between builds when ccache is there
+    if "OBJCACHE" not in os.environ and shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", str(ROOT / BUILD / "ccache"))
+        os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
 
     errors = []
     tests = parse_lists(errors)

@@ -12,11 +12,14 @@ set_clock_uncertainty -setup 0.25 [get_clocks core_clk]
 # period. The minimum delays model a flop there with 0.3 ns clock-to-output
 # and a hold time that its own clock-to-output covers.
 set data_inputs [delete_from_list [all_inputs] [get_ports [list $clock_port $reset_port]]]
-set_input_delay -clock core_clk -max [expr {0.3 * $clock_period}] $data_inputs
-set_input_delay -clock core_clk -min 0.3 $data_inputs
+if {[llength $data_inputs] > 0} {
+  set_input_delay -clock core_clk -max [expr {0.3 * $clock_period}] $data_inputs
+  set_input_delay -clock core_clk -min 0.3 $data_inputs
+  set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+  group_path -name input -from $data_inputs
+}
 set_output_delay -clock core_clk -max [expr {0.3 * $clock_period}] [all_outputs]
 set_output_delay -clock core_clk -min 0.0 [all_outputs]
-set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
 
 # Reset
@@ -26,7 +29,6 @@ set_load 0.02 [all_outputs]
 set_false_path -from [get_ports $reset_port]
 
 # Path groups
-group_path -name input -from $data_inputs
 group_path -name output -to [all_outputs]
 set sram_macros [get_cells -quiet -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
 if {[llength $sram_macros] > 0} {
