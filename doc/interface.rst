@@ -820,17 +820,35 @@ MAC_ERROR and the malformed reasons (11 to 17), which drop.
 Register access
 ~~~~~~~~~~~~~~~
 
-Every access completes with no wait state once the core is out of reset.
-``pslverr`` is raised for an access to an unlisted offset (a read then
-returns 0), for a write to ``CMD`` or a ``CMD_*`` register while
-``CMD_STATUS.BUSY`` is 1 or ``ready`` is 0, and for a write to ``CMD`` with an
-opcode outside 1 to 9. An access with ``pslverr`` changes nothing.
+Every access completes with no wait state once the core is out of reset
+(``pready`` is ``psel`` and ``penable`` while the core is out of reset). A read
+returns the register values of its setup cycle, and ``prdata`` is 0 outside
+the access cycle of a read. A write takes effect at the end of its access
+cycle, so a read that follows it directly sees the new value, and a pop or a
+counter clear has acted before the next access.
+
+``pslverr`` is raised for an access to an unlisted or misaligned offset (a
+read then returns 0), for a write to ``CMD`` or a ``CMD_*`` register
+(``CMD_STATUS`` included) while ``CMD_STATUS.BUSY`` is 1 or ``ready`` is 0,
+and for a write to ``CMD`` with an opcode outside 1 to 9. ``BUSY`` is still 1
+in the cycle in which a command completes. An access with ``pslverr`` changes
+nothing. ``pstrb`` applies to RW registers only, and writes to ``CTRL``,
+``INT_STATUS`` and ``QUEUE_POP`` act whatever the strobes. The ``RESULT_*``
+registers keep their values until the next command completes, and all of them
+are reloaded then. After a LOOKUP hit in a way, ``STASH_INDEX`` and
+``IN_STASH`` read 0. After a hit in the stash, ``WAY``, ``BUCKET`` and ``SLOT``
+read 0. After a miss only ``RESULT_HASH`` is nonzero. The queue head
+registers read 0 while the queue is empty.
 
 Interrupt
 ~~~~~~~~~
 
 ``irq`` is high while any ``INT_STATUS`` bit and its ``INT_ENABLE`` bit are
-both 1.
+both 1. It is driven from a flop, so it follows ``INT_STATUS`` by one cycle.
+The age source compares a registered difference and lags ``tod_ns`` and the
+head by one more cycle. The difference is taken modulo 2^64, so a backward
+time step below the head timestamp also asserts the age source. A
+``QUEUE_THRESHOLD`` of 0 acts as 1.
 
 .. list-table::
    :header-rows: 1
