@@ -1045,7 +1045,7 @@ package dmp_ref_model_pkg;
     // Finish the outstanding command once it has acted and is known done
     function void try_complete();
       if (!cmd_pending || !cmd_acted) return;
-      if (!cmd_done_seen && cycle <= cmd_access + CMD_MAX_CYCLES) return;
+      if (!cmd_done_seen && cycle < cmd_access + CMD_MAX_CYCLES) return;
       for (int i = 0; i < 13; i++) begin
         result_regs[i] = staged_regs[i];
         result_mask[i] = staged_mask[i];
@@ -1054,11 +1054,12 @@ package dmp_ref_model_pkg;
       commands_completed++;
     endfunction
 
-    // Busy prediction: 0, 1 or 2 for not known
-    function int busy_at(longint c);
+    // Busy in cycle c: 0, 1 or 2 for not known. A command completes between its S5 and 24
+    // cycles after its write, and BUSY is still 1 in the completion cycle.
+    function int busy_at(longint c, int slack = 0);
       if (!cmd_pending) return 0;
-      if (c >= cmd_access + 1 && c < cmd_s5) return 1;
-      if (c > cmd_access + CMD_MAX_CYCLES) return 0;
+      if (c >= cmd_access + 1 && c <= cmd_s5) return 1;
+      if (c > cmd_access + CMD_MAX_CYCLES + slack) return 0;
       return 2;
     endfunction
 
@@ -1077,11 +1078,16 @@ package dmp_ref_model_pkg;
     endfunction
 
     function bit is_command_register(bit [11:0] offset);
-      return offset == REG_CMD || (offset >= REG_CMD_LOCATION && offset <= REG_CMD_CONFIG_FLAGS);
+      return offset >= REG_CMD && offset <= REG_CMD_CONFIG_FLAGS;
     endfunction
 
+    // No record raised recently enough to be in flight to the head
     function bit queue_stable(longint c);
-      return c - last_raise > QUEUE_VISIBLE_CYCLES + 1 && c - last_pop > QUEUE_VISIBLE_CYCLES + 1;
+      return c - last_raise >= QUEUE_VISIBLE_CYCLES;
+    endfunction
+
+    function bit queue_settled(longint c);
+      return queue_stable(c) && c - last_pop > 2;
     endfunction
 
     function bit counters_quiet(longint c);
@@ -1095,11 +1101,11 @@ package dmp_ref_model_pkg;
       longint unsigned limit;
       value = 0;
       known = 0;
-      if (queue_stable(c) && c - threshold_written > 3) begin
+      if (queue_settled(c) && c - threshold_written > 3) begin
         known[INT_QUEUE_LEVEL] = 1'b1;
         value[INT_QUEUE_LEVEL] = queue_level != 0 && queue_level >= int'(queue_threshold[11:0]);
       end
-      if (queue_stable(c) && c - age_limit_written > 3) begin
+      if (queue_settled(c) && c - age_limit_written > 3) begin
         limit = queue_age_limit;
         if (queue_level == 0) begin
           known[INT_QUEUE_AGE] = 1'b1;
@@ -1173,7 +1179,11 @@ package dmp_ref_model_pkg;
           if (!queue_stable(c)) known = 0;
         end
         REG_QUEUE_HEAD_INFO, REG_QUEUE_HEAD_TS_LO, REG_QUEUE_HEAD_TS_HI: begin
-          if (!queue_stable(c)) known = 0;
+          if (queue_level != 0 ? c - records[head_index].raised < QUEUE_VISIBLE_CYCLES :
+                                 !queue_stable(
+                  c
+              ))
+            known = 0;
           else if (queue_level != 0) begin
             if (offset == REG_QUEUE_HEAD_INFO)
               value = {
@@ -1186,7 +1196,7 @@ package dmp_ref_model_pkg;
               };
             else if (offset == REG_QUEUE_HEAD_TS_LO) value = records[head_index].timestamp[31:0];
             else value = records[head_index].timestamp[63:32];
-          end else if (offset != REG_QUEUE_HEAD_INFO) known = 0;
+          end
         end
         REG_QUEUE_DROP_COUNT: begin
           value = drop_count;
@@ -1196,7 +1206,11 @@ package dmp_ref_model_pkg;
           if (offset >= REG_RESULT_KEY_DA_LO && offset <= REG_RESULT_DEADLINE_HI) begin
             index = (offset - REG_RESULT_KEY_DA_LO) / 4;
             value = result_regs[index];
-            known = cmd_pending ? '0 : result_mask[index];
+            known = result_mask[index];
+
+            // Old results stay until the command completes, new ones are known after
+            if (cmd_pending && c > cmd_s5)
+              known &= staged_mask[index] & ~(result_regs[index] ^ staged_regs[index]);
           end else if (offset >= REG_REASON_COUNT && offset < REG_REASON_COUNT + 4 * NUM_REASONS) begin
             value = reason_count[(offset-REG_REASON_COUNT)/4];
             if (!counters_quiet(c)) known = 0;
@@ -1235,7 +1249,7 @@ package dmp_ref_model_pkg;
       certain  = 1'b1;
       expected = !listed(offset);
       if (obs.pwrite && !expected && is_command_register(offset)) begin
-        busy = busy_at(cycle);
+        busy = busy_at(cycle, 1);
         if (!ready_last) expected = 1'b1;
         else if (busy == 1) expected = 1'b1;
         else if (offset == REG_CMD && (merge(
@@ -1265,7 +1279,7 @@ package dmp_ref_model_pkg;
       data = obs.pwdata;
       case (offset)
         REG_CTRL: begin
-          if (obs.pstrb[0] && data[0]) begin
+          if (data[0]) begin
             if (!counters_quiet(cycle)) counters_poisoned = 1'b1;
             else counters_poisoned = 1'b0;
             foreach (reason_count[r]) reason_count[r] = 0;
@@ -1277,11 +1291,9 @@ package dmp_ref_model_pkg;
           end
         end
         REG_INT_STATUS: begin
-          if (obs.pstrb[0]) begin
-            if (data[INT_QUEUE_OVERFLOW]) overflow_bit.clear(cycle);
-            if (data[INT_CMD_DONE]) cmd_done_bit.clear(cycle);
-            if (data[INT_TAP_OVERRUN]) overrun_bit.clear(cycle);
-          end
+          if (data[INT_QUEUE_OVERFLOW]) overflow_bit.clear(cycle);
+          if (data[INT_CMD_DONE]) cmd_done_bit.clear(cycle);
+          if (data[INT_TAP_OVERRUN]) overrun_bit.clear(cycle);
         end
         REG_INT_ENABLE: int_enable = merge(int_enable, data, obs.pstrb, 32'h1F);
         REG_QUEUE_THRESHOLD: begin

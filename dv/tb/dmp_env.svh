@@ -8,6 +8,7 @@ class dmp_queue_reader;
   bit stalled;
   int interval;
   int records_read;
+  bit polling;
 
   function new(virtual dmp_tb_if vif, dmp_host host, dmp_scoreboard scoreboard);
     this.vif = vif;
@@ -21,7 +22,7 @@ class dmp_queue_reader;
     bit [31:0] info;
     bit [31:0] low;
     bit [31:0] high;
-    host.lock();
+    polling = 1'b1;
     host.read(REG_QUEUE_HEAD_INFO, info);
     got = info[31];
     if (got) begin
@@ -31,10 +32,7 @@ class dmp_queue_reader;
       host.write(REG_QUEUE_POP, 32'h1);
       records_read++;
     end
-    host.unlock();
-
-    // Leave the queue the same settling time after a pop as after a raise
-    repeat (QUEUE_VISIBLE_CYCLES + 1) @(negedge vif.clk);
+    polling = 1'b0;
   endtask
 
   task run();
@@ -181,6 +179,7 @@ class dmp_env;
     vif.psel = 1'b0;
     vif.penable = 1'b0;
     host.bus_locked = 1'b0;
+    host.command_claimed = 1'b0;
     host.clear_shadow();
     wait_cycles(cycles);
     vif.rst_n = 1'b1;

@@ -67,11 +67,25 @@ class dmp_host;
     bus_locked = 1'b0;
   endfunction
 
-  // One APB transfer, setup in the current cycle and access in the next
+  // One staged command at a time across processes
+  bit command_claimed;
+
+  task claim();
+    sync();
+    while (command_claimed) @(negedge vif.clk);
+    command_claimed = 1'b1;
+  endtask
+
+  function void release_command();
+    command_claimed = 1'b0;
+  endfunction
+
+  // One APB transfer, setup in the current cycle and access in the next. Transfers of
+  // several processes interleave, which no register sequence here depends on.
   task access (bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
                output bit [31:0] rdata, output bit error);
     int waited = 0;
-    sync();
+    lock();
     vif.psel = 1'b1;
     vif.penable = 1'b0;
     vif.pwrite = write;
@@ -98,6 +112,7 @@ class dmp_host;
     @(negedge vif.clk);
     vif.psel = 1'b0;
     vif.penable = 1'b0;
+    unlock();
   endtask
 
   task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, bit expect_error = 1'b0);
@@ -153,6 +168,7 @@ class dmp_host;
   endtask
 
   task entry_write(location_t place, key_t key, bit valid, int sub);
+    claim();
     write(REG_CMD_LOCATION, {
           9'h0, 3'(place.index), 3'h0, 1'(place.slot), 3'h0, 1'(place.way), 3'h0, 9'(place.bucket)
           });
@@ -162,49 +178,62 @@ class dmp_host;
     if (read_all_results) read_results(REG_RESULT_KEY_DA_LO, REG_RESULT_DEADLINE_HI);
     if (place.in_stash) shadow_stash[place.index] = '{valid, 1'b1, key, 10'(sub)};
     else shadow_way[place.way][place.bucket][place.slot] = '{valid, 1'b1, key, 10'(sub)};
+    release_command();
   endtask
 
   task entry_read(location_t place);
+    claim();
     write(REG_CMD_LOCATION, {
           9'h0, 3'(place.index), 3'h0, 1'(place.slot), 3'h0, 1'(place.way), 3'h0, 9'(place.bucket)
           });
     run_command(place.in_stash ? OP_STASH_READ : OP_ENTRY_READ);
     read_results(REG_RESULT_KEY_DA_LO,
                  read_all_results ? REG_RESULT_DEADLINE_HI : REG_RESULT_ENTRY);
+    release_command();
   endtask
 
   task lookup(key_t key);
+    claim();
     stage_key(key);
     run_command(OP_LOOKUP);
     read_results(REG_RESULT_KEY_DA_LO, read_all_results ? REG_RESULT_DEADLINE_HI : REG_RESULT_HASH);
+    release_command();
   endtask
 
   task config_write(int sub, bit [31:0] conf_rev, bit sim_mode, bit sup_enable, bit clear_state);
+    claim();
     write(REG_CMD_SUB_ID, 32'(sub));
     write(REG_CMD_CONFREV, conf_rev);
     write(REG_CMD_CONFIG_FLAGS, {30'h0, sup_enable, sim_mode});
     run_command(OP_CONFIG_WRITE, clear_state);
     if (read_all_results) read_results(REG_RESULT_KEY_DA_LO, REG_RESULT_DEADLINE_HI);
+    release_command();
   endtask
 
   task config_read(int sub);
+    claim();
     write(REG_CMD_SUB_ID, 32'(sub));
     run_command(OP_CONFIG_READ);
     read_results(read_all_results ? REG_RESULT_KEY_DA_LO : REG_RESULT_CONFREV,
                  read_all_results ? REG_RESULT_DEADLINE_HI : REG_RESULT_CONFIG_FLAGS);
+    release_command();
   endtask
 
   // The scoreboard compares every result read with the model
   task state_read(int sub);
+    claim();
     write(REG_CMD_SUB_ID, 32'(sub));
     run_command(OP_STATE_READ);
     read_results(read_all_results ? REG_RESULT_KEY_DA_LO : REG_RESULT_STNUM,
                  REG_RESULT_DEADLINE_HI);
+    release_command();
   endtask
 
   task state_reset(int sub);
+    claim();
     write(REG_CMD_SUB_ID, 32'(sub));
     run_command(OP_STATE_RESET);
+    release_command();
   endtask
 
   // Cuckoo placement over both ways and the stash

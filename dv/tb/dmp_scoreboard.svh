@@ -37,22 +37,31 @@ class dmp_scoreboard;
     dmp_report::error(cycle, text);
   endfunction
 
-  // Compare a read with the model's prediction, made before the cycle is applied
+  // A read returns the values of its setup cycle, so predict there
+  bit [31:0] predicted_value;
+  bit [31:0] predicted_known;
+  bit predicted_slverr;
+  bit [11:0] predicted_addr;
+
+  function void predict_read(longint c, observation_t obs);
+    model.predict_read(obs.paddr, c, predicted_value, predicted_known, predicted_slverr);
+    predicted_addr = obs.paddr;
+  endfunction
+
   function void check_read(longint c, observation_t obs);
-    bit [31:0] value;
-    bit [31:0] known;
-    bit slverr;
-    model.predict_read(obs.paddr, c, value, known, slverr);
-    if (obs.pslverr != slverr)
-      fail(c, $sformatf("read of 0x%03h: pslverr %0d, expected %0d", obs.paddr, obs.pslverr, slverr
-           ));
+    bit [31:0] value = predicted_value;
+    bit [31:0] known = predicted_known;
+    if (predicted_addr != obs.paddr) fail(c, "paddr changed between setup and access");
+    if (obs.pslverr != predicted_slverr)
+      fail(c, $sformatf(
+           "read of 0x%03h: pslverr %0d, expected %0d", obs.paddr, obs.pslverr, predicted_slverr));
     if (known == 0) begin
       reads_unknown++;
       return;
     end
     reads_checked++;
     if (obs.paddr >= REG_RESULT_STNUM && obs.paddr <= REG_RESULT_DEADLINE_HI &&
-        model.cmd_opcode == OP_STATE_READ)
+        model.cmd_opcode == OP_STATE_READ && !model.cmd_pending)
       state_checks++;
     if ((obs.prdata & known) != (value & known))
       fail(c, $sformatf(
@@ -159,7 +168,10 @@ class dmp_scoreboard;
   // Everything seen in one cycle
   function void sample (longint c, observation_t obs);
     bit access = obs.psel && obs.penable;
-    if (access && obs.pready && !obs.pwrite) check_read(c, obs);
+    bit read_done = access && obs.pready && !obs.pwrite;
+    if (obs.psel && !obs.penable) predict_read(c, obs);
+    if (read_done) check_read(c, obs);
+    else if (obs.prdata != 0) fail(c, $sformatf("prdata 0x%08h outside a read access", obs.prdata));
     check_irq(c, obs);
     model.step(c, obs);
 
@@ -174,7 +186,8 @@ class dmp_scoreboard;
              obs.irq,
              obs.pready
              ));
-    end else if (access && !obs.pready) fail(c, "pready low in an access phase out of reset");
+    end else if (obs.pready != access)
+      fail(c, $sformatf("pready %0d with psel %0d penable %0d", obs.pready, obs.psel, obs.penable));
     if (obs.rst_n) check_verdicts(c, obs);
   endfunction
 
