@@ -734,9 +734,11 @@ package dmp_ref_model_pkg;
       last_pop = -1000;
 
       // Initialization clears the table, the state and the flags
-      for (int w = 0; w < 2; w++)
-      for (int b = 0; b < NUM_BUCKETS; b++)
-      for (int s = 0; s < 2; s++) way_entries[w][b][s] = '{default: 0};
+      for (int w = 0; w < 2; w++) begin
+        for (int b = 0; b < NUM_BUCKETS; b++) begin
+          for (int s = 0; s < 2; s++) way_entries[w][b][s] = '{default: 0};
+        end
+      end
       foreach (stash_entries[i]) stash_entries[i] = '{default: 0};
       for (int s = 0; s < NUM_SUBS; s++) begin
         states[s] = '{default: 0};

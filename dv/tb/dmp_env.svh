@@ -273,18 +273,30 @@ class dmp_env;
 
   function void report();
     string reasons = "";
-    for (int r = 0; r < NUM_REASONS; r++)
-    if (scoreboard.reason_checked[r] != 0)
-      reasons = {reasons, $sformatf(" %s=%0d", reason_name(r), scoreboard.reason_checked[r])};
+    for (int r = 0; r < NUM_REASONS; r++) begin
+      if (model.reason_seen[r] != 0)
+        reasons = {
+          reasons,
+          $sformatf(
+              " %s=%0d/%0d", reason_name(r), scoreboard.reason_checked[r], model.reason_seen[r]
+          )
+        };
+    end
     $display("[%0d] summary: %0d frames accepted, %0d ignored, %0d overrun, %0d verdicts checked",
              vif.cycle, model.frames_accepted, model.frames_ignored, model.frames_overrun,
              scoreboard.verdicts_checked);
-    $display("[%0d] reasons:%s", vif.cycle, reasons);
+    $display("[%0d] reasons (checked/predicted):%s", vif.cycle, reasons);
     $display(
         "[%0d] %0d reads checked (%0d not predictable), %0d state reads, %0d records (%0d ALARM, %0d CLEAR), %0d irq samples, %0d commands",
         vif.cycle, scoreboard.reads_checked, scoreboard.reads_unknown, scoreboard.state_checks,
         scoreboard.records_checked, scoreboard.alarms_checked, scoreboard.clears_checked,
         scoreboard.irq_checked, host.commands);
+    if (scoreboard.lateness_max_ns != 0)
+      $display(
+          "MEASURE alarm_lateness_max_ns=%0d alarms=%0d",
+          scoreboard.lateness_max_ns,
+          scoreboard.alarms_checked
+      );
     if (scoreboard.verdicts_checked != 0)
       $display(
           "MEASURE latency_min=%0d latency_max=%0d variation=%0d frames=%0d",

@@ -46,9 +46,11 @@ class dmp_host;
   endfunction
 
   function void clear_shadow();
-    for (int w = 0; w < 2; w++)
-    for (int b = 0; b < NUM_BUCKETS; b++)
-    for (int s = 0; s < 2; s++) shadow_way[w][b][s] = '{default: 0};
+    for (int w = 0; w < 2; w++) begin
+      for (int b = 0; b < NUM_BUCKETS; b++) begin
+        for (int s = 0; s < 2; s++) shadow_way[w][b][s] = '{default: 0};
+      end
+    end
     foreach (shadow_stash[i]) shadow_stash[i] = '{default: 0};
   endfunction
 
@@ -261,16 +263,19 @@ class dmp_host;
     bit [8:0] index[2];
     index[0] = hash0(key);
     index[1] = hash1(key);
-    for (int w = 0; w < 2; w++)
-    for (int s = 0; s < 2; s++)
-    if (shadow_way[w][index[w]][s].valid && shadow_way[w][index[w]][s].key == key) begin
-      place = way_place(w, index[w], s);
-      return 1'b1;
+    for (int w = 0; w < 2; w++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (shadow_way[w][index[w]][s].valid && shadow_way[w][index[w]][s].key == key) begin
+          place = way_place(w, index[w], s);
+          return 1'b1;
+        end
+      end
     end
-    foreach (shadow_stash[i])
-    if (shadow_stash[i].valid && shadow_stash[i].key == key) begin
-      place = stash_place(i);
-      return 1'b1;
+    foreach (shadow_stash[i]) begin
+      if (shadow_stash[i].valid && shadow_stash[i].key == key) begin
+        place = stash_place(i);
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction

@@ -12,8 +12,9 @@ class top_smoke extends dmp_top_test;
     // Reset and register reset values
     env.reset(10);
     env.wait_ready();
-    for (bit [11:0] offset = 12'h000; offset <= 12'h2BC; offset += 4)
+    for (bit [11:0] offset = 12'h000; offset <= 12'h2BC; offset += 4) begin
       if (offset != REG_QUEUE_POP) env.host.read(offset, data);
+    end
     $display("[%0d] register reset values read", env.vif.cycle);
 
     // A few subscriptions

@@ -41,8 +41,9 @@ class top_supervision_basic extends dmp_top_test;
     env.reset(10);
     env.wait_ready();
     env.reader.enabled = 1'b1;
-    for (int sub = 1; sub <= 10; sub++)
+    for (int sub = 1; sub <= 10; sub++) begin
       env.add_subscription(subscription_key(sub), sub, 32'(sub), 1'b0, sub != 7);
+    end
     $display("[%0d] subscriptions 1 to 10 programmed", env.vif.cycle);
 
     // A lapse raised by the sweeper, then cleared by a frame
@@ -122,7 +123,5 @@ class top_supervision_basic extends dmp_top_test;
                         env.scoreboard.alarms_checked,
                         env.scoreboard.clears_checked
                         ));
-    if (env.scoreboard.lateness_max_ns != 0)
-      $display("MEASURE alarm_lateness_max_ns=%0d", env.scoreboard.lateness_max_ns);
   endtask
 endclass

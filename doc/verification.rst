@@ -1,0 +1,287 @@
+Durant-MAP verification
+=======================
+
+The top-level testbench drives the block through its ports only and compares
+everything it sees with a transaction-level reference model. The model is
+written from the interface specification alone and shares no code with the
+RTL, so it re-derives the hash functions, the sequence distance, the deadline
+rounding, the slot order and every register rule. Where the model and the
+design disagree, the specification decides which one is fixed.
+
+Testbench structure
+-------------------
+
+The bench is ``dv/benches/top.f`` with the top module ``tb_top``. It runs in
+Verilator with ``--timing`` and uses plain classes, with no UVM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``dv/model/dmp_ref_model.sv``
+     - Package ``dmp_ref_model_pkg``: constants, the frame parser, hashes,
+       sequence and deadline arithmetic, and the class ``dmp_ref_model``
+   * - ``dv/tb/dmp_tb_if.sv``
+     - Interface with every port of ``dmp_top`` and the cycle counter
+   * - ``dv/tb/dmp_goose_frame.svh``
+     - GOOSE frame builder with VLAN tag, padding, FCS octets and faults
+   * - ``dv/tb/dmp_tap_driver.svh``
+     - One driver per tap, sending octet arrays as 16-bit beats
+   * - ``dv/tb/dmp_ptp_model.svh``
+     - Time-of-day source with a programmable rate and time steps
+   * - ``dv/tb/dmp_host.svh``
+     - APB4 host, table commands and cuckoo placement
+   * - ``dv/tb/dmp_scoreboard.svh``
+     - Comparison of verdicts, reads, records and ``irq`` with the model
+   * - ``dv/tb/dmp_env.svh``
+     - Queue reader and the environment that ties the parts together
+   * - ``dv/tb/tb_top.sv``
+     - Clock, DUT instance and test selection by ``+TEST``
+   * - ``dv/tests/dmp_top_tests_pkg.sv``
+     - Test base class, helpers and the test factory
+   * - ``dv/tests/top_*.svh``
+     - One test class per file
+
+Every input changes at the falling edge of ``clk``. A monitor samples all
+inputs and outputs one picosecond later and hands them to the scoreboard as
+one observation. The interface counter ``cycle`` labels that observation,
+so the inputs driven while ``cycle`` holds n and the outputs seen then belong
+to the same cycle n, which is the cycle number used by the specification.
+
+Reference model
+---------------
+
+The model is stepped once per cycle with the observation of that cycle. It
+never looks inside the design. From the observations it rebuilds the state
+that the specification defines:
+
+* The cycle ``rst_n`` rises, the two synchronizer cycles, and ``c_ready``,
+  the first cycle with ``ready`` high. The slot counter and the sweeper are
+  derived from ``c_ready``.
+* Every tap octet, the frame boundaries, acceptance and the tap rule. Each
+  accepted frame is parsed in wire order, and its token is placed at
+  S0 = the first cycle at or after t0 + 2 with the port's slot.
+* Every APB access phase. Register writes apply at the end of the access
+  cycle. A write to ``CMD`` places a token at the first host slot at or after
+  the cycle after the write.
+* The value of ``tod_ns`` in every cycle, kept in a cycle-indexed history.
+
+In each cycle the model first applies the sweeper decision of that cycle,
+then the token at S5 (S0 + 5), then the APB access and the taps. A frame token
+looks up the table with the priority rule, checks simulation flag, confRev
+and ndsCom, classifies, and on a refresh applies the three cases of the
+specification's Refresh at S5 section. A command token executes atomically.
+The sweeper honors the cancel rule by remembering the last cycle in which a
+token wrote each subscription's supervision state.
+
+The model predicts these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Result
+     - Prediction
+   * - Verdict
+     - Cycle t0 + 21, action, reason, hit, ``sub_id`` and T for every
+       accepted frame, and no verdict otherwise
+   * - Records
+     - Type, source, subscription and timestamp of every ALARM and CLEAR, in
+       queue order, with drops on a full queue
+   * - State
+     - Config, counters, state-valid, armed, alarm flag and deadline of every
+       subscription, read back by STATE_READ and CONFIG_READ
+   * - Registers
+     - The value of every register read, with a mask of the bits whose value
+       is fixed by the specification in that cycle
+
+Some register values depend on timing that the specification bounds but does
+not fix. The model then marks the bits unknown and the read is not compared:
+``BUSY`` and the ``RESULT_*`` registers between a command's S5 and 24 cycles
+after its write, queue registers within 4 cycles of a raise, counters within
+25 cycles of a verdict or an overrun, and sticky interrupt bits within the
+window of the event that sets them. A ``BUSY`` read of 0 tells the model that
+the command has completed, so the results are compared from then on.
+
+The model runs a self-test at the start of every test: both hash examples of
+the specification, the sequence distance across the wrap, the deadline
+rounding and its wrap at 2^46 units, and a minimal frame with a few faults.
+
+Checks
+------
+
+The scoreboard fails a test on any of these:
+
+* A verdict that is missing, extra, not exactly 21 cycles after its tlast,
+  or with a field different from the model's. Verdict outputs that are not
+  zero while ``verdict_valid`` is low.
+* A register read whose known bits differ from the model's, a wrong
+  ``pslverr``, ``prdata`` not zero outside a read access, or ``pready``
+  different from ``psel`` and ``penable`` once the core is out of reset.
+* Any output other than zero while ``rst_n`` is low and for two cycles
+  after it rises.
+* An ``irq`` different from the model's once the expected level has been
+  stable for three cycles.
+* A queue record different from the model's head record, a queue timestamp
+  below the previous one, an ALARM before T + TAL (before T + TAL + 512 ns
+  for a sweeper ALARM) unless the time was stepped, or a record the model
+  raised that never reached the head.
+* A test that exceeds its cycle budget (``+MAX_CYCLES``, 2,000,000 by
+  default), which the watchdog ends.
+
+Each test ends by reading the state of every subscription it used with
+STATE_READ, draining the queue, and printing a summary with the checked and
+predicted reason counts. It prints ``TEST PASSED`` only with no error from the
+scoreboard, the host or the model.
+
+Running the tests
+-----------------
+
+The top-level tests are listed in ``dv/tests/regression_top.txt``. Run them
+with ``make test``, or only this bench with::
+
+    python3 dv/run_tests.py --bench top
+
+To run one test by hand, build the bench and pass the test name::
+
+    verilator --binary --timing --assert -Wno-fatal --x-assign unique \
+      --x-initial unique -Mdir build/bench_top -f dv/benches/top.f
+    build/bench_top/Vtb_top +TEST=top_random +verilator+seed+3 \
+      +verilator+rand+reset+2
+
+``+TOD_START=n`` sets the first ``tod_ns`` value and ``+MAX_CYCLES=n`` the
+watchdog limit.
+
+Writing a test
+--------------
+
+A test is a class derived from ``dmp_top_test`` with a task ``body``. Add its
+file to ``dmp_top_tests_pkg.sv``, add it to ``create_test`` and list it in a
+regression file. The environment ``env`` offers this interface:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Call
+     - Effect
+   * - ``env.reset(n)``, ``env.wait_ready()``
+     - Hold ``rst_n`` low for n cycles, then wait for ``ready``
+   * - ``env.wait_cycles(n)``, ``env.wait_until(c)``
+     - Advance to a later falling edge
+   * - ``goose(key, st, sq, confrev, tal)``
+     - Octets of a valid GOOSE frame. ``goose_frame`` returns the builder
+       so you can change fields or call ``add_fault`` first
+   * - ``env.send(port, octets, start)``
+     - Queue a frame whose first beat comes no earlier than cycle ``start``.
+       The returned job records the first and tlast cycles
+   * - ``env.send_tlast_at(port, octets, t0)``
+     - Queue a gap-free frame whose tlast lands in cycle t0
+   * - Job fields ``gap_percent``, ``gaps_before``, ``tuser_beat``,
+       ``bad_keep_beat``
+     - Idle cycles between beats, a MAC error on a beat, or a bad
+       ``tkeep`` on a beat
+   * - ``env.add_subscription(key, sub, confrev, sim, sup)``
+     - CONFIG_WRITE with the clear option, then cuckoo insertion of the key
+   * - ``env.host.insert``, ``move``, ``remove``, ``entry_write``
+     - Table changes. Every move writes the new place before the old one is
+       reused
+   * - ``env.host.config_write``, ``state_read``, ``state_reset``,
+       ``lookup``, ``config_read``, ``entry_read``
+     - One table command each. Results are read back and compared by the
+       scoreboard
+   * - ``env.host.read``, ``write``, ``access``
+     - Single APB transfers
+   * - ``env.check_state(sub)``
+     - STATE_READ compared with the model
+   * - ``env.reader.enabled``, ``stalled``, ``drain``
+     - Start, stall or drain the queue reader, which pops and checks records
+   * - ``env.ptp.ps_per_cycle``, ``env.ptp.add_step(c, delta)``
+     - Time-of-day rate in ps per cycle (12,500 nominal) and a step of
+       ``delta`` ns in cycle c
+   * - ``tlast_for_s5(target, port, t0)``, ``next_visit(sub, after)``
+     - Plan a frame whose S5 falls in a chosen cycle, and find the sweeper's
+       decision cycles for a subscription
+
+Subscriptions added through ``env.add_subscription`` are read back at the end
+of the test. Add other subscriptions to ``env.used_subs`` yourself.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Covers
+     - Measures
+   * - ``top_smoke``
+     - Reset, ``ready``, ID and the reset value of every register, four
+       subscriptions, valid GOOSE frames on all ports
+     - Verdict latency
+   * - ``top_line_rate``
+     - All eight ports with back-to-back 64-octet GOOSE frames, then nine-beat
+       frames at the tap-rule limit, with the host adding subscriptions,
+       looking up keys and reading state throughout. One frame per port that
+       breaks the tap rule
+     - L and its variation per phase, command latency (polled, two-cycle
+       resolution)
+   * - ``top_random``
+     - 160 subscriptions (five in the stash) with random actions, counters
+       near the wrap, TALs from 0 ms, simulation mode and disabled
+       supervision. A random mix of new events, retransmissions, missed
+       events, duplicates, stale frames, every builder fault, non-GOOSE,
+       MAC errors, unmatched keys, simulation, confRev and ndsCom
+       mismatches, short frames and tvalid gaps, with host config changes,
+       state resets and reads during traffic. The time of day runs four
+       times fast so that short TALs lapse
+     - Reason mix
+   * - ``top_adjacent_slots``
+     - One subscription on two ports with slot distance 1 to 4, in both
+       tlast orders, for a shared new event, two events, two
+       retransmissions and a duplicate
+     - None
+   * - ``top_host_rewrite``
+     - Frames of one key on four ports while the entry is pointed at another
+       subscription, moved between ways, through the stash, valid in two
+       places, its config changed with the clear option, deleted and
+       inserted again
+     - None
+   * - ``top_reset_mid_traffic``
+     - Reset with frames in flight and a command pending, an APB access in
+       the first cycle out of reset, a frame starting in that cycle, frames
+       starting one cycle before and in the cycle ``ready`` rises, a staging
+       write before ``ready``, config words kept across reset, a one-cycle
+       reset pulse, and a command written in the cycle ``ready`` rises
+     - None
+   * - ``top_supervision_basic``
+     - Sweeper ALARM then frame CLEAR, a late refresh, a refresh in the
+       sweeper's decision cycle and one to four cycles before it,
+       supervision disabled, a state reset of an alarmed subscription, TAL
+       at 0 and at its maximum, and a 1 ms lapse at the nominal rate
+     - Alarm lateness after T + TAL
+
+Interpretations
+---------------
+
+The model settles the following points, which the specification leaves open,
+in the way shown. A failure on one of them is reported against the
+specification before either side changes.
+
+* ``ready`` is expected in cycle r + 2 + 1,024, where r is the first cycle
+  with ``rst_n`` high. The model follows the observed ``ready`` and prints a
+  note when it rises at another cycle.
+* The ``ready`` and ``BUSY`` conditions for ``pslverr`` on a write are taken
+  in the write's access cycle.
+* A header Length below 8, or exactly 8, is an error at the Length octet,
+  ahead of a truncation later in the header.
+* An octet that a TLV header needs beyond its parent's end gives BAD_LENGTH
+  when it was received and TRUNCATED when the frame ended first.
+* A sweeper ALARM sets the alarm flag and leaves the armed bit set.
+* The verdict action is the one of the reason at S5 or in the verdict cycle,
+  so a change of ``ACTION_*`` with frames in flight may show either.
+* An entry that was never written since initialization has a known valid bit
+  of 0 and an unknown key and ``sub_id``.
