@@ -24,7 +24,7 @@ for job in "${jobs[@]}"; do
 
   # Run every task of the job
   rm -rf "$work/$name" "$work/${name}"_*
-  (cd dv/formal && timeout "$limit" sby -f --prefix "$work/$name" "$name.sby" \
+  (cd dv/formal && timeout -k 30 "$limit" sby -f --prefix "$work/$name" "$name.sby" \
     > "$work/$name.log" 2>&1)
   code=$?
   [ "$code" -eq 124 ] && echo "formal: $name timed out after $limit s"
