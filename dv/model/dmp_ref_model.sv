@@ -579,7 +579,7 @@ package dmp_ref_model_pkg;
     longint last_time_step;
     longint unsigned step_threshold_ns;
     int errors;
-    int max_error_prints;
+    int error_kinds[string];
     bit quiet;
 
     // Registers
@@ -666,7 +666,6 @@ package dmp_ref_model_pkg;
       overflow_bit = new(QUEUE_VISIBLE_CYCLES + 2);
       cmd_done_bit = new(CMD_MAX_CYCLES + 1);
       overrun_bit = new(VERDICT_LATENCY + 4);
-      max_error_prints = 30;
       step_threshold_ns = 64'd1000;
       in_reset = 1'b1;
       for (int s = 0; s < NUM_SUBS; s++) configs[s] = '{default: 0};
@@ -675,9 +674,12 @@ package dmp_ref_model_pkg;
 
     // Report a disagreement found by the model itself
     function void fail(string text);
+      string kind = text.substr(0, 12);
       errors++;
-      if (errors <= max_error_prints) $display("ERROR cycle %0d model: %s", cycle, text);
-      else if (errors == max_error_prints + 1) $display("ERROR further model errors not printed");
+      error_kinds[kind]++;
+      if (error_kinds[kind] <= 4) $display("ERROR cycle %0d model: %s", cycle, text);
+      else if (error_kinds[kind] == 5)
+        $display("ERROR cycle %0d model: further errors like this not printed", cycle);
     endfunction
 
     // Return every register and volatile structure to its reset value

@@ -2,12 +2,32 @@
 
 class dmp_report;
   static int errors;
-  static int max_prints = 40;
+  static int kinds[string];
 
+  // Print the first few errors of each kind, told apart by their text without digits
   static function void error(longint cycle, string text);
+    string kind = strip_digits(text);
     errors++;
-    if (errors <= max_prints) $display("ERROR cycle %0d: %s", cycle, text);
-    else if (errors == max_prints + 1) $display("ERROR further errors not printed");
+    kinds[kind]++;
+    if (kinds[kind] <= 4) $display("ERROR cycle %0d: %s", cycle, text);
+    else if (kinds[kind] == 5)
+      $display("ERROR cycle %0d: further errors like this not printed", cycle);
+  endfunction
+
+  // Drop numbers, hexadecimal ones included
+  static function string strip_digits(string text);
+    string result = "";
+    int i = 0;
+    while (i < text.len() && i < 80) begin
+      if (text[i] == "0" && i + 1 < text.len() && text[i+1] == "x") begin
+        i += 2;
+        while (i < text.len() && (text[i] inside {["0" : "9"], ["a" : "f"], ["A" : "F"]})) i++;
+      end else begin
+        if (!(text[i] inside {["0" : "9"]})) result = {result, text.substr(i, i)};
+        i++;
+      end
+    end
+    return result;
   endfunction
 endclass
 

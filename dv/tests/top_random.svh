@@ -97,8 +97,10 @@ class top_random extends dmp_top_test;
     octets = frame.octets();
     job = new(octets);
     if (kind == "MAC error") begin
-      if ($urandom_range(0, 2) == 0) job.bad_keep_beat = $urandom_range(0, job.beats() - 1);
-      else job.tuser_beat = $urandom_range(0, job.beats() - 1);
+      if ($urandom_range(0, 2) == 0) begin
+        job.bad_keep_beat = $urandom_range(0, job.beats() - 1);
+        job.bad_keep = 2'($urandom_range(0, 2));
+      end else job.tuser_beat = $urandom_range(0, job.beats() - 1);
     end
     if ($urandom_range(0, 4) == 0) job.gap_percent = 10;
     return job;
