@@ -296,7 +296,8 @@ class dmp_ied_frame;
     // Ethernet header and tag
     for (int i = 5; i >= 0; i--) octets.push_back(destination[8*i+:8]);
     for (int i = 5; i >= 0; i--) octets.push_back(source[8*i+:8]);
-    if (vlan_tagged) octets = {octets, 8'h81, 8'h00, 8'({vlan_priority, 1'b0, vid[11:8]}), vid[7:0]};
+    if (vlan_tagged)
+      octets = {octets, 8'h81, 8'h00, 8'({vlan_priority, 1'b0, vid[11:8]}), vid[7:0]};
     octets = {octets, ether_type[15:8], ether_type[7:0]};
     header_offset = octets.size();
     if (ether_type != 16'h88B8) begin
@@ -307,8 +308,8 @@ class dmp_ied_frame;
 
     // goosePdu content, placed after the header and the goosePdu tag and length
     foreach (children[i]) begin
-      length_octets = encode_length(children[i].content.size() + children[i].length_delta,
-                                    children[i].form);
+      length_octets =
+          encode_length(children[i].content.size() + children[i].length_delta, children[i].form);
       children[i].tag_offset = pdu.size();
       pdu.push_back(children[i].tag);
       pdu = {pdu, length_octets};
@@ -382,7 +383,7 @@ class dmp_ied_frame;
         note = $sformatf("truncated to %0d octets", truncate_to);
       end
       CORRUPT_PDU_LENGTH: begin
-        pdu_length_delta = $urandom_range(0, 1) ? 1 : -1;
+        pdu_length_delta = $urandom_range(0, 1) == 1 ? 1 : -1;
         note = $sformatf("goosePdu length %0d", pdu_length_delta);
       end
       CORRUPT_CHILD_OVERRUN: begin
@@ -409,11 +410,11 @@ class dmp_ied_frame;
       end
       CORRUPT_LONG_FORM: begin
         index = $urandom_range(0, children.size() - 1);
-        children[index].form = $urandom_range(0, 1) ? FORM_83 : FORM_84;
+        children[index].form = $urandom_range(0, 1) == 1 ? FORM_83 : FORM_84;
         note = $sformatf("long length form on 0x%02h", children[index].tag);
       end
       CORRUPT_PDU_TAG: begin
-        pdu_tag = $urandom_range(0, 1) ? 8'h62 : 8'hA1;
+        pdu_tag = $urandom_range(0, 1) == 1 ? 8'h62 : 8'hA1;
         note = $sformatf("goosePdu tag 0x%02h", pdu_tag);
       end
       CORRUPT_UNKNOWN_TAG: begin
@@ -436,7 +437,8 @@ class dmp_ied_frame;
         note = $sformatf("0x%02h repeated", item.tag);
       end
       CORRUPT_MISSING: begin
-        do index = $urandom_range(0, children.size() - 1);
+        do
+        index = $urandom_range(0, children.size() - 1);
         while (children[index].tag inside {TAG_GO_ID, TAG_SIMULATION, TAG_NDS_COM});
         note = $sformatf("0x%02h left out", children[index].tag);
         children.delete(index);
@@ -450,7 +452,7 @@ class dmp_ied_frame;
         index = find_child(integer_tags[$urandom_range(0, 3)]);
         count = $urandom_range(6, 9);
         children[index].content.delete();
-        for (int i = 0; i < count; i++) children[index].content.push_back(i == count - 1);
+        for (int i = 0; i < count; i++) children[index].content.push_back(8'(i == count - 1));
         note = $sformatf("%0d-octet integer 0x%02h", count, children[index].tag);
       end
       CORRUPT_INTEGER_NO_ZERO: begin
@@ -466,7 +468,7 @@ class dmp_ied_frame;
           item  = new(TAG_SIMULATION, '{});
           children.insert(index, item);
         end
-        count = $urandom_range(0, 1) ? 0 : $urandom_range(2, 3);
+        count = $urandom_range(0, 1) == 1 ? 0 : $urandom_range(2, 3);
         children[index].content.delete();
         for (int i = 0; i < count; i++) children[index].content.push_back(8'h00);
         note = $sformatf("%0d-octet boolean 0x%02h", count, children[index].tag);

@@ -159,15 +159,18 @@ class dmp_ied_publisher;
       if (silent_at(next_send_ns)) begin
         frames_silenced++;
         frame = null;
-      end else if (lose_next > 0 || (loss_percent > 0 && $urandom_range(0, 99) < loss_percent)) begin
+      end else if (lose_next > 0 || (loss_percent > 0 && $urandom_range(
+              0, 99
+          ) < loss_percent)) begin
         if (lose_next > 0) lose_next--;
         frames_lost++;
         frame = null;
-      end else if (corrupt_next != CORRUPT_NONE ||
-                   (corrupt_percent > 0 && $urandom_range(0, 99) < corrupt_percent)) begin
+      end else if (corrupt_next != CORRUPT_NONE || (corrupt_percent > 0 && $urandom_range(
+              0, 99
+          ) < corrupt_percent)) begin
         kind = corrupt_next;
         if (kind == CORRUPT_NONE)
-          kind = corruption_kinds[$urandom_range(0, corruption_kinds.size() - 1)];
+          kind = corruption_kinds[$urandom_range(0, corruption_kinds.size()-1)];
         corrupt_next = CORRUPT_NONE;
         frame.corrupt(kind);
         corruptions++;
@@ -192,8 +195,9 @@ class dmp_ied_publisher;
             frames_sent++;
             held = null;
           end
-          if (duplicate_next ||
-              (duplicate_percent > 0 && $urandom_range(0, 99) < duplicate_percent)) begin
+          if (duplicate_next || (duplicate_percent > 0 && $urandom_range(
+                  0, 99
+              ) < duplicate_percent)) begin
             duplicate_next = 1'b0;
             out.push_back(wrap(frame));
             frames_sent++;
@@ -220,7 +224,16 @@ class dmp_ied_publisher;
   function string summary();
     return $sformatf(
         "%s: %0d built, %0d sent, %0d lost, %0d silenced, %0d duplicated, %0d reordered, %0d corrupted, %0d events, %0d restarts",
-        name, frames_built, frames_sent, frames_lost, frames_silenced, duplicates, reorders,
-        corruptions, state_changes, restarts);
+        name,
+        frames_built,
+        frames_sent,
+        frames_lost,
+        frames_silenced,
+        duplicates,
+        reorders,
+        corruptions,
+        state_changes,
+        restarts
+    );
   endfunction
 endclass

@@ -22,11 +22,11 @@ class dmp_tshark_check;
     if (text.len() == 0) return 1'b0;
     if (text.len() > 2 && text.substr(0, 1) == "0x") begin
       for (int i = 2; i < text.len(); i++) begin
-        if (text[i] >= "0" && text[i] <= "9") digit = text[i] - "0";
-        else if (text[i] >= "a" && text[i] <= "f") digit = text[i] - "a" + 10;
-        else if (text[i] >= "A" && text[i] <= "F") digit = text[i] - "A" + 10;
+        if (text[i] >= "0" && text[i] <= "9") digit = int'(text[i]) - 48;
+        else if (text[i] >= "a" && text[i] <= "f") digit = int'(text[i]) - 87;
+        else if (text[i] >= "A" && text[i] <= "F") digit = int'(text[i]) - 55;
         else return 1'b0;
-        value = value * 16 + digit;
+        value = value * 16 + longint'(digit);
       end
       return 1'b1;
     end
@@ -37,7 +37,7 @@ class dmp_tshark_check;
     if (start >= text.len()) return 1'b0;
     for (int i = start; i < text.len(); i++) begin
       if (text[i] < "0" || text[i] > "9") return 1'b0;
-      value = value * 10 + (text[i] - "0");
+      value = value * 10 + longint'(int'(text[i]) - 48);
     end
     if (negative) value = -value;
     return 1'b1;
@@ -48,7 +48,7 @@ class dmp_tshark_check;
     int start = 0;
     fields.delete();
     while (line.len() > 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r"))
-      line = line.substr(0, line.len() - 2);
+    line = line.substr(0, line.len() - 2);
     for (int i = 0; i <= line.len(); i++) begin
       if (i == line.len() || line[i] == "\t") begin
         fields.push_back(i > start ? line.substr(start, i - 1) : "");
@@ -62,7 +62,7 @@ class dmp_tshark_check;
     int offset = 14;
     if (octets.size() >= 14 && octets[12] == 8'h81 && octets[13] == 8'h00) offset = 18;
     if (octets.size() < offset + 4) return -1;
-    return {octets[offset+2], octets[offset+3]};
+    return int'({octets[offset+2], octets[offset+3]});
   endfunction
 
   function void compare(int number, string name, string text, longint expected, int bits);
@@ -73,8 +73,8 @@ class dmp_tshark_check;
       return;
     end
     if ((value & mask) != (expected & mask))
-      fail($sformatf("frame %0d: %s is %0d, the model has %0d", number, name, value & mask,
-                     expected & mask));
+      fail($sformatf(
+           "frame %0d: %s is %0d, the model has %0d", number, name, value & mask, expected & mask));
   endfunction
 
   // Decode the capture and compare every frame the model parses without error
@@ -123,7 +123,9 @@ class dmp_tshark_check;
     end
 
     // One line per frame
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       lines++;
       split(line, fields);
       if (fields.size() != 7 || !parse_number(fields[0], value)) begin
@@ -143,17 +145,18 @@ class dmp_tshark_check;
         continue;
       end
       compared++;
-      compare(number, "APPID", fields[1], parsed.appid, 16);
-      compare(number, "Length", fields[2], header_length(pcap.written[number-1]), 16);
-      compare(number, "TAL", fields[3], parsed.tal, 32);
-      compare(number, "stNum", fields[4], parsed.st_num, 32);
-      compare(number, "sqNum", fields[5], parsed.sq_num, 32);
-      compare(number, "confRev", fields[6], parsed.conf_rev, 32);
+      compare(number, "APPID", fields[1], longint'(parsed.appid), 16);
+      compare(number, "Length", fields[2], longint'(header_length(pcap.written[number-1])), 16);
+      compare(number, "TAL", fields[3], longint'(parsed.tal), 32);
+      compare(number, "stNum", fields[4], longint'(parsed.st_num), 32);
+      compare(number, "sqNum", fields[5], longint'(parsed.sq_num), 32);
+      compare(number, "confRev", fields[6], longint'(parsed.conf_rev), 32);
     end
     $fclose(fd);
     if (lines != pcap.frames) fail($sformatf("%0d lines for %0d frames", lines, pcap.frames));
-    $display("tshark: %0d frames compared with the model, %0d malformed or not BER-clean skipped, %0d differences",
-             compared, skipped, errors);
+    $display(
+        "tshark: %0d frames compared with the model, %0d malformed or not BER-clean skipped, %0d differences",
+        compared, skipped, errors);
     return errors;
   endfunction
 endclass

@@ -1,0 +1,328 @@
+// Corner-case test base
+
+// A record as read from the queue head
+typedef struct {
+  bit [31:0] info;
+  longint unsigned timestamp;
+  record_t expected;
+  longint cycle;
+} queue_read_t;
+
+virtual class dmp_corner_test;
+  dmp_env env;
+  virtual dmp_tb_if vif;
+  string name;
+  dmp_pcap_writer pcap;
+  dmp_tshark_check tshark;
+
+  // Tap timeline
+  longint port_last_tlast[NUM_PORTS];
+  int frames_sent;
+
+  // Records read by the test
+  queue_read_t records_read[$];
+  bit reader_enabled;
+  int reader_interval;
+  int record_mismatches;
+  int record_decreases;
+  int alarm_early;
+  int alarms_measured;
+  longint unsigned alarm_lateness_max_ns;
+  longint unsigned last_record_ts;
+
+  // Verdicts seen on the ports, by subscription and reason
+  int verdicts_by_sub[int][int];
+  int verdicts_by_reason[NUM_REASONS];
+
+  function new(dmp_env env, string name);
+    this.env = env;
+    this.vif = env.vif;
+    this.name = name;
+    pcap = new({"build/pcap/", name, ".pcap"});
+    tshark = new();
+    reader_interval = 16;
+    foreach (port_last_tlast[p]) port_last_tlast[p] = -100;
+  endfunction
+
+  pure virtual task body();
+
+  function void error(string text);
+    dmp_report::error(vif.cycle, text);
+  endfunction
+
+  function void note(string text);
+    $display("[%0d] %s", vif.cycle, text);
+  endfunction
+
+  // Reset, body, capture check and the verdict line
+  task run();
+    if (!pcap.open()) error("capture file could not be opened");
+    env.start();
+    fork
+      verdict_monitor();
+      reader_loop();
+    join_none
+    env.reset(10);
+    env.wait_ready();
+    body();
+    reader_enabled = 1'b0;
+    drain_queue();
+    check_capture();
+    env.finish();
+  endtask
+
+  // Decode the capture with tshark and compare with the model
+  task check_capture();
+    int differences;
+    env.wait_verdicts();
+    differences = tshark.run(pcap);
+    if (differences != 0) error($sformatf("%0d tshark differences", differences));
+    if (tshark.compared == 0 && pcap.frames != 0 && tshark.skipped != pcap.frames)
+      error("tshark compared no frame");
+  endtask
+
+  // Count the verdicts the block gives
+  task verdict_monitor();
+    forever begin
+      @(negedge vif.clk);
+      #1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (vif.verdict_valid[p] !== 1'b1) continue;
+        if (vif.verdict_reason[p] < NUM_REASONS) verdicts_by_reason[vif.verdict_reason[p]]++;
+        if (vif.verdict_hit[p] === 1'b1)
+          verdicts_by_sub[int'(vif.verdict_sub_id[p])][int'(vif.verdict_reason[p])]++;
+      end
+    end
+  endtask
+
+  function int seen(int sub, int reason);
+    if (!verdicts_by_sub.exists(sub) || !verdicts_by_sub[sub].exists(reason)) return 0;
+    return verdicts_by_sub[sub][reason];
+  endfunction
+
+  // Timing helpers
+
+  // Time of day in a future cycle, valid just after the inputs of this cycle were driven
+  function longint unsigned tod_of(longint c);
+    return env.ptp.tod_ns + (64'(env.ptp.fraction_ps) + 64'(c - vif.cycle) * 64'(env.ptp.ps_per_cycle)) / 64'd1000;
+  endfunction
+
+  task settle();
+    @(negedge vif.clk);
+    #1;
+  endtask
+
+  function int slot_of(longint c);
+    return env.model.slot_of(c);
+  endfunction
+
+  // Sweeper decision cycles of a subscription
+  function longint sweep_after(int sub, longint earliest);
+    longint c_first = env.model.c_ready + SWEEP_DELAY + sub;
+    if (earliest <= c_first) return c_first;
+    return c_first + ((earliest - c_first + NUM_SUBS - 1) / NUM_SUBS) * NUM_SUBS;
+  endfunction
+
+  // S5 cycle of a frame with tlast at t0 on port p
+  function longint frame_s5(int port, longint t0);
+    return env.model.next_slot(t0 + TLAST_TO_S0, port) + S0_TO_S5;
+  endfunction
+
+  // Frames on the taps
+
+  // Queue a frame, spaced by the tap rule, and write it to the capture
+  function dmp_tap_job send(int port, ied_octets_t octets, bit mac_error = 1'b0,
+                            bit ber_clean = 1'b1, string text = "", longint earliest = 0);
+    dmp_tap_job job = new(octets);
+    longint start = vif.cycle + 1;
+    int beats = job.beats();
+    if (start < earliest) start = earliest;
+    if (start < port_last_tlast[port] + 1) start = port_last_tlast[port] + 1;
+    if (start + beats - 1 < port_last_tlast[port] + TAP_RULE_CYCLES)
+      start = port_last_tlast[port] + TAP_RULE_CYCLES - beats + 1;
+    job.start_cycle = start;
+    if (mac_error) job.tuser_beat = $urandom_range(0, beats - 1);
+    env.taps[port].queue_job(job);
+    port_last_tlast[port] = start + beats - 1;
+    pcap.add(octets, tod_of(start + beats - 1), mac_error, ber_clean, text);
+    frames_sent++;
+    return job;
+  endfunction
+
+  // Frame whose tlast lands exactly in the given cycle
+  function dmp_tap_job send_at(int port, ied_octets_t octets, longint tlast, bit ber_clean = 1'b1,
+                               string text = "");
+    dmp_tap_job job = new(octets);
+    job.start_cycle = tlast - job.beats() + 1;
+    if (job.start_cycle <= vif.cycle)
+      error($sformatf("port %0d frame for tlast %0d queued too late", port, tlast));
+    if (tlast < port_last_tlast[port] + TAP_RULE_CYCLES || job.start_cycle <= port_last_tlast[port])
+      error($sformatf("port %0d frame for tlast %0d breaks the tap rule", port, tlast));
+    env.taps[port].queue_job(job);
+    port_last_tlast[port] = tlast;
+    pcap.add(octets, tod_of(tlast), 1'b0, ber_clean, text);
+    frames_sent++;
+    return job;
+  endfunction
+
+  function void send_frame(int port, dmp_ied_frame frame);
+    ied_octets_t octets = frame.serialize();
+    void'(send(port, octets, frame.mac_error, frame.ber_clean(), frame.note));
+  endfunction
+
+  function void send_emissions(ref dmp_ied_emission emissions[$]);
+    foreach (emissions[i])
+    void'(send(
+        emissions[i].port,
+        emissions[i].octets,
+        emissions[i].mac_error,
+        emissions[i].ber_clean,
+        emissions[i].note
+    ));
+    emissions.delete();
+  endfunction
+
+  // Wait until a planned frame went out exactly as planned
+  task check_tlast(dmp_tap_job job, longint tlast);
+    while (!job.done) @(negedge vif.clk);
+    if (job.tlast_cycle != tlast)
+      error($sformatf("frame tlast at %0d, planned %0d", job.tlast_cycle, tlast));
+  endtask
+
+  // Publishers, polled on a fixed stride of cycles
+  task run_publishers(dmp_ied_publisher publishers[$], longint cycles, int stride = 8);
+    dmp_ied_emission emissions[$];
+    longint stop = vif.cycle + cycles;
+    while (vif.cycle < stop) begin
+      foreach (publishers[i]) publishers[i].emit(env.ptp.tod_ns, emissions);
+      send_emissions(emissions);
+      repeat (stride) @(negedge vif.clk);
+    end
+    foreach (publishers[i]) publishers[i].flush(emissions);
+    send_emissions(emissions);
+  endtask
+
+  // Subscriptions
+
+  static function key_t key_of(dmp_ied_frame frame);
+    return make_key(frame.destination, frame.vlan_tagged ? frame.vid : 12'd0, frame.appid);
+  endfunction
+
+  task subscribe(dmp_ied_frame frame, int sub, bit [31:0] conf_rev, bit sim_mode = 1'b0,
+                 bit sup_enable = 1'b1);
+    env.add_subscription(key_of(frame), sub, conf_rev, sim_mode, sup_enable);
+  endtask
+
+  task config_write(int sub, bit [31:0] conf_rev, bit sim_mode, bit sup_enable, bit clear_state);
+    env.host.config_write(sub, conf_rev, sim_mode, sup_enable, clear_state);
+  endtask
+
+  task state_read(int sub);
+    env.host.state_read(sub);
+  endtask
+
+  task read_register(bit [11:0] offset, output bit [31:0] data);
+    env.host.read(offset, data);
+  endtask
+
+  task write_register(bit [11:0] offset, bit [31:0] data, bit [3:0] strobe = 4'hF);
+    env.host.write(offset, data, strobe);
+  endtask
+
+  // Host command whose S5 lands in the given cycle; the bus must be free
+  task command_at(int opcode, bit clear_state, longint s5);
+    longint s0 = s5 - S0_TO_S5;
+    if (slot_of(s0) != HOST_SLOT) error($sformatf("cycle %0d is not a host slot", s0));
+    if (vif.cycle >= s0 - 2) error($sformatf("command for S5 %0d planned too late", s5));
+    env.wait_until(s0 - 2);
+    env.host.write(REG_CMD, {23'h0, clear_state, 4'h0, 4'(opcode)});
+    if (env.host.last_access != s0 - 1)
+      error($sformatf("CMD access at %0d, planned %0d", env.host.last_access, s0 - 1));
+  endtask
+
+  task wait_command_done();
+    bit [31:0] status;
+    int polls = 0;
+    do begin
+      env.host.read(REG_CMD_STATUS, status);
+      polls++;
+    end while (status[0] && polls < 100);
+  endtask
+
+  // Queue reading
+
+  task poll_queue(output bit got);
+    bit [31:0] info;
+    bit [31:0] low;
+    bit [31:0] high;
+    queue_read_t entry;
+    env.host.read(REG_QUEUE_HEAD_INFO, info);
+    got = info[31];
+    if (got) begin
+      env.host.read(REG_QUEUE_HEAD_TS_LO, low);
+      env.host.read(REG_QUEUE_HEAD_TS_HI, high);
+      entry.info = info;
+      entry.timestamp = {high, low};
+      entry.cycle = env.host.last_access;
+      if (env.model.head_index < env.model.records.size())
+        entry.expected = env.model.records[env.model.head_index];
+      else entry.expected = '{default: 0};
+      env.scoreboard.check_record(env.host.last_access, info, {high, low});
+      measure_record(entry);
+      records_read.push_back(entry);
+      env.host.write(REG_QUEUE_POP, 32'h1);
+    end
+  endtask
+
+  // Timestamp agreement, ordering and alarm lateness of one record
+  function void measure_record(queue_read_t entry);
+    longint unsigned deadline;
+    if (entry.timestamp != entry.expected.timestamp) record_mismatches++;
+    if (records_read.size() != 0 && entry.timestamp < last_record_ts &&
+        !entry.expected.time_stepped)
+      record_decreases++;
+    last_record_ts = entry.timestamp;
+    if (entry.info[16] != RECORD_ALARM || entry.expected.time_stepped) return;
+    deadline = entry.expected.lapse_ns;
+    alarms_measured++;
+    if (entry.timestamp < deadline) alarm_early++;
+    else if (entry.info[17] == SOURCE_SWEEPER && entry.timestamp - deadline > alarm_lateness_max_ns)
+      alarm_lateness_max_ns = entry.timestamp - deadline;
+  endfunction
+
+  task reader_loop();
+    bit got;
+    forever begin
+      if (reader_enabled && vif.rst_n) begin
+        poll_queue(got);
+        if (!got) repeat (reader_interval) @(negedge vif.clk);
+      end else @(negedge vif.clk);
+    end
+  endtask
+
+  // Read until the block and the model both hold nothing
+  task drain_queue();
+    bit got;
+    int empty_polls = 0;
+    int guard = 0;
+    if (!vif.rst_n || !vif.ready) return;
+    while (empty_polls < 2 && guard < 20000) begin
+      poll_queue(got);
+      guard++;
+      if (got) empty_polls = 0;
+      else if (env.model.head_index >= env.model.records.size()) empty_polls++;
+      else repeat (4) @(negedge vif.clk);
+    end
+  endtask
+
+  // Wait with the taps idle and every verdict given
+  task quiesce(int extra = 0);
+    env.wait_verdicts();
+    env.wait_cycles(extra);
+  endtask
+
+  // Model's view of a subscription
+  function sub_state_t model_state(int sub);
+    return env.model.states[sub];
+  endfunction
+endclass
