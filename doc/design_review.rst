@@ -1,0 +1,98 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who had only the requirements and the plan. They worked concrete cases
+through it and reported faults they could show. A second reading of the plan
+against the requirements added two cases (rows 10 and 11). Every fix below is
+part of the specification in :doc:`interface`.
+
+The last column names the test or run that covers the case. A name in the
+form ``bench/test`` is a line of the regression that ``make test`` runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An alarm flag could outlive its lapse. A host state reset while the
+       sweeper held a stale deadline read let the sweeper set the flag after
+       the reset. A stream silent for longer than the compare half range, or
+       a backward time step, made the returning frame look on time, so the
+       flag was never cleared and every later frame was classed initial.
+     - High
+     - A refreshing frame that finds the flag set always clears it and writes
+       CLEAR. Any token that writes supervision state cancels the sweeper
+       decision in flight for that subscription.
+     - Pending
+   * - 2
+     - A CLEAR could carry an earlier timestamp than its ALARM, when a late
+       frame was still in flight while the sweeper raised ALARM.
+     - Medium
+     - Every record is stamped with ``tod_ns`` in the cycle it is raised. The
+       frame keeps its own timestamp on the verdict.
+     - Pending
+   * - 3
+     - Every conforming GOOSE frame would be rejected, because the header
+       Length was taken as the APDU length after the header.
+     - High
+     - The APDU ends Length octets after the start of APPID.
+     - Pending
+   * - 4
+     - Mode changes were not atomic. A change of simulation mode, confRev or
+       supervision enable took two commands, and frames between them were
+       classified against the wrong counters.
+     - Medium
+     - A config write can also reset the state in the same token.
+     - Pending
+   * - 5
+     - A lone record could wait forever below the interrupt level.
+     - Medium
+     - A second interrupt source fires when the head record is older than a
+       programmable time.
+     - Pending
+   * - 6
+     - Forwarding missed the token directly ahead, so two frames of one
+       subscription in adjacent slots could both count as new events.
+     - High
+     - S5 is the single decision point. It reads the flag flops directly and
+       forwards from the S6, S7 and S8 registers.
+     - Pending
+   * - 7
+     - A later frame processed first looked late, because slot order can put
+       it up to 8 cycles ahead of an earlier frame of the same subscription.
+     - Medium
+     - A refresh is late only when T is at least one 256 ns unit past the
+       stored deadline.
+     - Pending
+   * - 8
+     - Host commands could starve when every port slot held a descriptor.
+     - Low
+     - The slot period is 9 and slot 8 belongs to the host.
+     - Pending
+   * - 9
+     - The event queue could not hold one storm of 1,024 ALARMs and their
+       1,024 CLEARs.
+     - Low
+     - The queue holds 2,048 records.
+     - Pending
+   * - 10
+     - With supervision disabled, a publisher that restarted its counters was
+       classed stale indefinitely, because only the alarm flag lets a stream
+       restart and it was never set.
+     - High
+     - Every subscription is timed and its flag set on a lapse. The
+       supervision enable only gates the records.
+     - Pending
+   * - 11
+     - GOOSE frames that omit the simulation or ndsCom booleans (both DEFAULT
+       FALSE) were rejected as missing a field.
+     - High
+     - Both booleans are optional and read as false when absent. The order
+       check still applies to fields that are present.
+     - Pending
