@@ -27,8 +27,11 @@ class dmp_scoreboard;
   int irq_expected[$];
   bit outputs_checked_in_reset;
 
+  bit trace;
+
   function new(dmp_ref_model model);
-    this.model  = model;
+    this.model = model;
+    trace = $test$plusargs("TRACE");
     latency_min = 1 << 30;
     latency_max = -1;
   endfunction
@@ -103,6 +106,19 @@ class dmp_scoreboard;
       return;
     end
     reason_checked[verdict.reason]++;
+    if (trace)
+      $display(
+          "[%0d] verdict port %0d tlast %0d S5 %0d %s sub %0d action %0d",
+          c,
+          p,
+          verdict.t0,
+          verdict.s5,
+          reason_name(
+              verdict.reason
+          ),
+          verdict.sub_id,
+          verdict.action
+      );
     action_now = model.action_of(verdict.reason);
     if (obs.verdict_reason[p] != verdict.reason[4:0] || obs.verdict_hit[p] != verdict.hit ||
         obs.verdict_sub_id[p] != verdict.sub_id || obs.verdict_timestamp[p] != verdict.timestamp ||
@@ -172,7 +188,8 @@ class dmp_scoreboard;
     if (obs.psel && !obs.penable) predict_read(c, obs);
     if (read_done) check_read(c, obs);
     else if (obs.prdata != 0) fail(c, $sformatf("prdata 0x%08h outside a read access", obs.prdata));
-    check_irq(c, obs);
+    if (obs.rst_n) check_irq(c, obs);
+    else irq_expected.delete();
     model.step(c, obs);
 
     // Outputs held low in reset and for two cycles after
@@ -200,6 +217,17 @@ class dmp_scoreboard;
     end
     record = model.records[model.head_index];
     records_checked++;
+    if (trace)
+      $display(
+          "[%0d] record sub %0d %s from %s raised %0d ts %0d lapse %0d",
+          c,
+          record.sub_id,
+          record.kind ? "CLEAR" : "ALARM",
+          record.source ? "frame" : "sweeper",
+          record.raised,
+          record.timestamp,
+          record.lapse_ns
+      );
     if (info[9:0] != record.sub_id || info[16] != record.kind || info[17] != record.source ||
         timestamp != record.timestamp)
       fail(c, $sformatf(
