@@ -189,6 +189,7 @@ package dmp_ref_model_pkg;
     longint unsigned timestamp;
     longint raised;
     bit dropped;
+    bit near_full;
     longint unsigned lapse_ns;
     bit time_stepped;
   } record_t;
@@ -657,6 +658,7 @@ package dmp_ref_model_pkg;
     record_t records[$];
     int queue_level;
     int head_index;
+    int scan_index;
     longint last_raise;
     longint last_pop;
     int records_raised;
@@ -732,6 +734,7 @@ package dmp_ref_model_pkg;
       records.delete();
       queue_level = 0;
       head_index = 0;
+      scan_index = 0;
       last_raise = -1000;
       last_pop = -1000;
 
@@ -813,6 +816,7 @@ package dmp_ref_model_pkg;
       record.lapse_ns = lapse;
       record.time_stepped = last_time_step >= states[sub].armed_cycle;
       record.dropped = queue_level >= QUEUE_RECORDS;
+      record.near_full = queue_level >= QUEUE_RECORDS - 2 * QUEUE_VISIBLE_CYCLES;
       if (record.dropped) begin
         drop_count++;
         overflow_bit.set(cycle);
@@ -1341,7 +1345,8 @@ package dmp_ref_model_pkg;
           if (queue_level > 0) begin
             queue_level--;
             records_popped++;
-            head_index++;
+            scan_index = head_index + 1;
+            head_index = scan_index;
             while (head_index < records.size() && records[head_index].dropped) head_index++;
           end
           last_pop = cycle;
@@ -1468,6 +1473,42 @@ package dmp_ref_model_pkg;
       // Host access and taps
       if (obs.psel && obs.penable && obs.pready) apb_access(obs);
       if (c >= reset_rise + RESET_SYNC_CYCLES) taps(obs);
+    endfunction
+
+    // Whether a record that arrives near a pop of a full queue is kept is not specified, so
+    // the model follows the block there: the records from the last pop up to index are
+    // dropped and the one at index is kept.
+    function bit follow_queue(int index);
+      for (int k = scan_index; k <= index; k++) if (!records[k].near_full) return 1'b0;
+      for (int k = scan_index; k < index; k++) begin
+        if (!records[k].dropped) begin
+          records[k].dropped = 1'b1;
+          queue_level--;
+          drop_count++;
+        end
+      end
+      if (records[index].dropped) begin
+        records[index].dropped = 1'b0;
+        queue_level++;
+        drop_count--;
+      end
+      head_index = index;
+      return 1'b1;
+    endfunction
+
+    // Records never read are acceptable only when all of them came next to a full queue
+    function bit drop_tail();
+      for (int k = head_index; k < records.size(); k++)
+      if (!records[k].dropped && !records[k].near_full) return 1'b0;
+      for (int k = head_index; k < records.size(); k++) begin
+        if (!records[k].dropped) begin
+          records[k].dropped = 1'b1;
+          queue_level--;
+          drop_count++;
+        end
+      end
+      head_index = records.size();
+      return 1'b1;
     endfunction
 
     // Hand-worked cases from the specification

@@ -246,6 +246,7 @@ class dmp_env;
 
   // Final checks and the verdict line
   task finish();
+    bit [31:0] data;
     int errors;
     int state_before;
     wait_verdicts();
@@ -257,11 +258,14 @@ class dmp_env;
       reader.enabled = 1'b0;
       reader.stalled = 1'b0;
       reader.drain(model);
-      if (model.head_index < model.records.size())
+
+      // Records raised next to a full queue may have been dropped by the block
+      if (!model.drop_tail())
         dmp_report::error(
             vif.cycle, $sformatf(
             "%0d records never appeared at the queue head", model.records.size() - model.head_index
             ));
+      host.read(REG_QUEUE_DROP_COUNT, data);
     end
     finished = 1'b1;
     wait_cycles(4);

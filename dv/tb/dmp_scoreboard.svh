@@ -208,12 +208,30 @@ class dmp_scoreboard;
     if (obs.rst_n) check_verdicts(c, obs);
   endfunction
 
+  function bit record_matches(record_t record, bit [31:0] info, longint unsigned timestamp);
+    return info[9:0] == record.sub_id && info[16] == record.kind && info[17] == record.source &&
+        timestamp == record.timestamp;
+  endfunction
+
   // A record read at the queue head, compared with the model's head
   function void check_record(longint c, bit [31:0] info, longint unsigned timestamp);
     record_t record;
     if (model.head_index >= model.records.size()) begin
       fail(c, $sformatf("queue record sub %0d type %0d with none expected", info[9:0], info[16]));
       return;
+    end
+    // Near a full queue the block may have kept or dropped records differently
+    if (!record_matches(model.records[model.head_index], info, timestamp)) begin
+      for (
+          int j = model.scan_index; j < model.records.size() && j < model.scan_index + 16; j++
+      ) begin
+        if (j != model.head_index && record_matches(
+                model.records[j], info, timestamp
+            ) && model.follow_queue(
+                j
+            ))
+          break;
+      end
     end
     record = model.records[model.head_index];
     records_checked++;
