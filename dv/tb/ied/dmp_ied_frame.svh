@@ -9,7 +9,8 @@ typedef enum int {
   FORM_82,
   FORM_INDEFINITE,
   FORM_83,
-  FORM_84
+  FORM_84,
+  FORM_RAW
 } length_form_e;
 
 // Faults an IED can put into a frame, one per rejection kind
@@ -57,6 +58,7 @@ class dmp_ied_tlv;
   ied_octets_t content;
   length_form_e form;
   int length_delta;
+  byte unsigned raw_length;
 
   // Position in the serialized frame
   int tag_offset;
@@ -106,6 +108,7 @@ class dmp_ied_frame;
   // Encoding choices: integer widths by tag (0 for minimal BER) and length forms
   int integer_width[byte unsigned];
   length_form_e pdu_form;
+  byte unsigned pdu_raw_length;
   int pdu_length_delta;
   byte unsigned pdu_tag;
 
@@ -173,6 +176,7 @@ class dmp_ied_frame;
     other.entry_seed = entry_seed;
     other.integer_width = integer_width;
     other.pdu_form = pdu_form;
+    other.pdu_raw_length = pdu_raw_length;
     other.pdu_length_delta = pdu_length_delta;
     other.pdu_tag = pdu_tag;
     other.pad_to = pad_to;
@@ -197,13 +201,15 @@ class dmp_ied_frame;
     return result;
   endfunction
 
-  static function ied_octets_t encode_length(int length, length_form_e form);
+  static function ied_octets_t encode_length(int length, length_form_e form,
+                                             byte unsigned raw = 8'h80);
     ied_octets_t result;
     case (form)
       FORM_81: result = '{8'h81, 8'(length)};
       FORM_82: result = '{8'h82, 8'(length >> 8), 8'(length)};
       FORM_INDEFINITE: result = '{8'h80};
       FORM_83: result = '{8'h83, 8'(length >> 16), 8'(length >> 8), 8'(length)};
+      FORM_RAW: result = '{raw};
       FORM_84: result = '{8'h84, 8'(length >> 24), 8'(length >> 16), 8'(length >> 8), 8'(length)};
       default: begin
         if (length < 128) result = '{8'(length)};
@@ -308,8 +314,11 @@ class dmp_ied_frame;
 
     // goosePdu content, placed after the header and the goosePdu tag and length
     foreach (children[i]) begin
-      length_octets =
-          encode_length(children[i].content.size() + children[i].length_delta, children[i].form);
+      length_octets = encode_length(
+          children[i].content.size() + children[i].length_delta,
+          children[i].form,
+          children[i].raw_length
+      );
       children[i].tag_offset = pdu.size();
       pdu.push_back(children[i].tag);
       pdu = {pdu, length_octets};
@@ -317,7 +326,7 @@ class dmp_ied_frame;
       pdu = {pdu, children[i].content};
       children[i].end_offset = pdu.size();
     end
-    length_octets = encode_length(pdu.size() + pdu_length_delta, pdu_form);
+    length_octets = encode_length(pdu.size() + pdu_length_delta, pdu_form, pdu_raw_length);
     pdu_offset = header_offset + 8;
     position = pdu_offset + 1 + length_octets.size();
     foreach (children[i]) begin

@@ -33,6 +33,11 @@ virtual class dmp_corner_test;
   // Verdicts seen on the ports, by subscription and reason
   int verdicts_by_sub[int][int];
   int verdicts_by_reason[NUM_REASONS];
+  int last_reason[NUM_PORTS];
+  int port_verdicts[NUM_PORTS];
+  int last_sub[NUM_PORTS];
+  int verdicts_seen;
+  int expectations_checked;
 
   function new(dmp_env env, string name);
     this.env = env;
@@ -88,6 +93,10 @@ virtual class dmp_corner_test;
       #1;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (vif.verdict_valid[p] !== 1'b1) continue;
+        verdicts_seen++;
+        port_verdicts[p]++;
+        last_reason[p] = int'(vif.verdict_reason[p]);
+        last_sub[p] = int'(vif.verdict_sub_id[p]);
         if (vif.verdict_reason[p] < NUM_REASONS) verdicts_by_reason[vif.verdict_reason[p]]++;
         if (vif.verdict_hit[p] === 1'b1)
           verdicts_by_sub[int'(vif.verdict_sub_id[p])][int'(vif.verdict_reason[p])]++;
@@ -201,6 +210,99 @@ virtual class dmp_corner_test;
     foreach (publishers[i]) publishers[i].flush(emissions);
     send_emissions(emissions);
   endtask
+
+  // Expected outcomes worked out from the specification
+
+  // The parser's reason for a frame must match the expectation
+  function void expect_parse(ied_octets_t octets, bit mac_error, int expected, string text);
+    byte unsigned  frame  [];
+    frame_fields_t fields;
+    frame = new[octets.size()];
+    foreach (frame[i]) frame[i] = octets[i];
+    fields = parse_frame(frame, mac_error);
+    if (fields.reason != expected)
+      error($sformatf(
+            "%s: the model parses %s, expected %s",
+            text,
+            reason_name(
+                fields.reason
+            ),
+            reason_name(
+                expected
+            )
+            ));
+  endfunction
+
+  // Reason the model gives a frame once its token has been processed
+  function int model_reason(int port, longint t0);
+    foreach (env.model.port_pending[port][i]) begin
+      int id = env.model.port_pending[port][i];
+      if (env.model.verdicts.exists(id) && env.model.verdicts[id].t0 == t0) begin
+        if (!env.model.verdicts[id].resolved) return -3;
+        return env.model.verdicts[id].reason;
+      end
+    end
+    return -2;
+  endfunction
+
+  // Send one frame alone and check the reason the model and the block give it
+  task expect_verdict(int port, ied_octets_t octets, int expected, string text,
+                      bit mac_error = 1'b0, bit ber_clean = 1'b1);
+    int count;
+    int predicted;
+    dmp_tap_job job = send(port, octets, mac_error, ber_clean, text);
+    while (!job.done) @(negedge vif.clk);
+    count = port_verdicts[port];
+    env.wait_until(job.tlast_cycle + TLAST_TO_S0 + SLOT_PERIOD + S0_TO_S5 + 1);
+    #1;
+    predicted = model_reason(port, job.tlast_cycle);
+    expectations_checked++;
+    if (predicted != expected)
+      error($sformatf(
+            "%s: the model predicts %s, expected %s",
+            text,
+            reason_name(
+                predicted
+            ),
+            reason_name(
+                expected
+            )
+            ));
+    env.wait_until(job.tlast_cycle + VERDICT_LATENCY + 2);
+    if (port_verdicts[port] != count + 1)
+      error($sformatf(
+            "%s: %0d verdicts on port %0d, expected one", text, port_verdicts[port] - count, port));
+    else if (last_reason[port] != expected)
+      error(
+          $sformatf(
+          "%s: verdict %s, expected %s", text, reason_name(last_reason[port]), reason_name(expected)
+          ));
+  endtask
+
+  // Stream of one test subscription
+  function dmp_ied_frame make_stream(int index, bit vlan_tagged = 1'b0);
+    dmp_ied_frame stream = new();
+    stream.destination = 48'h010C_CD01_0200 | 48'(index);
+    stream.source = 48'h0250_C201_0000 | 48'(index);
+    stream.appid = 16'h2000 + 16'(index);
+    stream.vlan_tagged = vlan_tagged;
+    stream.vid = vlan_tagged ? 12'(index + 1) : 12'd0;
+    stream.gocb_ref = $sformatf("IED%0dLD0/LLN0$GO$gcb1", index);
+    stream.dat_set = $sformatf("IED%0dLD0/LLN0$ds1", index);
+    stream.go_id = $sformatf("IED%0d_G1", index);
+    return stream;
+  endfunction
+
+  // Frame of a stream with chosen counters and TAL
+  function dmp_ied_frame counters(dmp_ied_frame stream, bit [31:0] st_num, bit [31:0] sq_num,
+                                  bit [31:0] tal);
+    dmp_ied_frame frame = stream.copy();
+    frame.st_num = st_num;
+    frame.sq_num = sq_num;
+    frame.tal = tal;
+    frame.time_ns = env.ptp.tod_ns;
+    return frame;
+  endfunction
 
   // Subscriptions
 

@@ -11,11 +11,31 @@ package dmp_corner_tests_pkg;
 
   `include "dmp_corner_test.svh"
   `include "corner_pcap_tshark.svh"
+  `include "corner_optional_fields.svh"
+  `include "corner_truncated.svh"
+  `include "corner_length_forms.svh"
+  `include "corner_rollover.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
       "corner_pcap_tshark": begin
         corner_pcap_tshark test = new(env, name);
+        return test;
+      end
+      "corner_optional_fields": begin
+        corner_optional_fields test = new(env, name);
+        return test;
+      end
+      "corner_truncated": begin
+        corner_truncated test = new(env, name);
+        return test;
+      end
+      "corner_length_forms": begin
+        corner_length_forms test = new(env, name);
+        return test;
+      end
+      "corner_rollover": begin
+        corner_rollover test = new(env, name);
         return test;
       end
       default: return null;

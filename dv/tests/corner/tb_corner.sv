@@ -53,10 +53,10 @@ module tb_corner;
     test = create_corner_test(name, env);
     if (test == null) begin
       $display("TEST FAILED unknown test %s", name);
-      $finish;
+    end else begin
+      $display("[0] test %s", name);
+      test.run();
     end
-    $display("[0] test %s", name);
-    test.run();
     $finish;
   end
 
