@@ -33,16 +33,16 @@ module dmp_match_table_checker
     dmp_key_t key;
     logic [BUCKET_W-1:0] hash0;
     logic [BUCKET_W-1:0] hash1;
-    int unsigned bucket0;
-    int unsigned bucket1;
+    logic [BUCKET_W-1:0] bucket0;
+    logic [BUCKET_W-1:0] bucket1;
     dmp_table_result_t result;
     dmp_entry_t candidate;
 
     key     = token.host ? token.cmd.entry.key : token.desc.key;
     hash0   = token.host ? dmp_hash0(key) : token.desc.hash0;
     hash1   = token.host ? dmp_hash1(key) : token.desc.hash1;
-    bucket0 = 32'(hash0) % BUCKETS;
-    bucket1 = 32'(hash1) % BUCKETS;
+    bucket0 = BUCKET_W'(32'(hash0) % BUCKETS);
+    bucket1 = BUCKET_W'(32'(hash1) % BUCKETS);
     result  = '0;
 
     // Search in priority order
@@ -51,7 +51,7 @@ module dmp_match_table_checker
       if (candidate.valid && candidate.key == key) begin
         result.hit    = 1'b1;
         result.entry  = candidate;
-        result.bucket = BUCKET_W'(bucket0);
+        result.bucket = bucket0;
         result.slot   = slot[0];
       end
     end
@@ -61,7 +61,7 @@ module dmp_match_table_checker
         result.hit    = 1'b1;
         result.entry  = candidate;
         result.way    = 1'b1;
-        result.bucket = BUCKET_W'(bucket1);
+        result.bucket = bucket1;
         result.slot   = slot[0];
       end
     end
