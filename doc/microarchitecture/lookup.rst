@@ -1,0 +1,167 @@
+Slot scheduler and match table
+==============================
+
+``dmp_slot_scheduler`` merges the descriptors of the eight parsers and the
+host command into one token stream, one token per cycle at most.
+``dmp_match_table`` looks every token up in the hash table and the stash,
+executes the table commands and hands the token to the state stage in S3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``rtl/dmp_slot_scheduler.sv``
+     - Slot counter, pending descriptor per port, slot multiplexer
+   * - ``rtl/dmp_match_table.sv``
+     - Way SRAMs, stash, compare and priority select, command results
+   * - ``dv/checkers/dmp_slot_scheduler_checker.sv``
+     - Reference slot counter and pending model, bound to the scheduler
+   * - ``dv/checkers/dmp_match_table_checker.sv``
+     - Shadow table updated atomically in S0 order, bound to the table
+   * - ``dv/formal/dmp_slot_properties.sv``
+     - Slot determinism properties for SymbiYosys
+
+Slot scheduler
+--------------
+
+The slot counter is reset to 0 and holds there while ``init_sched_ready`` is
+low, so the cycle in which ready rises is slot 0. It then counts 0 to 8 and
+wraps. Slot p (0 to 7) selects port p and slot 8 the host.
+
+Each port has one pending register with a valid bit, the descriptor and a
+wait count. A descriptor on ``parser_sched_valid_p2`` goes straight to the
+token when its slot is the current one (wait 0). Otherwise it is stored with
+a wait of 1, the wait counts up every cycle, and the descriptor leaves in the
+next cycle of its slot with the count as ``slot_wait``. The tap rule spaces
+two descriptors of one port by at least 9 cycles, so the register is always
+empty again when the next descriptor arrives. The checker asserts this.
+
+The host command is taken in a slot 8 cycle in which ``regs_sched_cmd_valid``
+is high. ``sched_regs_cmd_taken`` is combinational from the valid and the
+slot, so the register block clears its valid at the end of that cycle.
+
+The token is built from the one-hot slot decode by an and-or multiplexer.
+Fields that do not belong to the token are zero: a frame token has
+``host = 0`` and a zero ``cmd``, and a host token has ``port = 0``,
+``slot_wait = 0`` and a zero ``desc``. An idle slot gives an all-zero token.
+
+Match table
+-----------
+
+Each way is one ``dmp_ram_1p`` of ``BUCKETS`` words of 174 bits. Slot 0 of a
+bucket sits in bits 86:0 and slot 1 in bits 173:87, each as a
+``dmp_entry_t`` (valid, key, ``sub_id``). The stash is held in flops.
+
+.. list-table:: Pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - S0
+     - Select the key and the bucket indexes (the descriptor's hashes for a
+       frame, ``dmp_hash0`` and ``dmp_hash1`` of the command key for a
+       LOOKUP, the command's bucket for ENTRY_WRITE and ENTRY_READ) and drive
+       both way SRAMs. ENTRY_WRITE writes its entry here with a bit mask
+   * - S1
+     - SRAM access. The read data is registered at the end of S1, before any
+       logic, because the macro output arrives 6.4 ns after the clock
+   * - S2
+     - Compare the four way entries and the stash entries with the key,
+       keep the first match in priority order, build the command result.
+       STASH_WRITE writes the stash at the end of S2
+   * - S3
+     - ``table_rmw_token_s3`` holds the token, ``hit``, ``sub_id`` and
+       ``table_result``
+
+A frame with ``goose_ok`` low does not read the SRAMs and leaves with
+``hit = 0``. The priority order is way 0 slot 0, way 0 slot 1, way 1 slot 0,
+way 1 slot 1, then the stash from index 0.
+
+Ordering
+~~~~~~~~
+
+Every token reads and writes each store at a fixed stage, and at most one
+token is in each stage, so the table behaves as if each token acted alone at
+its S0. The way SRAMs are read and written at the end of S0. The stash is
+compared and read in S2 and written at the end of S2. A frame whose S0
+follows a write by one cycle therefore reads the new entry, and a frame one
+cycle ahead of it reads the old one. Note that the stash write can only sit
+at the end of S1 or S2. At the end of S0 the frame ahead of the write would
+already see it in its S2, and at the end of S3 the frame behind would still
+miss it.
+
+Command results
+~~~~~~~~~~~~~~~
+
+Host tokens leave with ``hit = 0`` and ``sub_id = 0``. Their outcome is in
+``table_result``, and fields a command does not produce are 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Command
+     - ``table_result``
+   * - LOOKUP
+     - ``hash0``, ``hash1`` always. On a hit, ``hit``, ``entry`` and the
+       location: ``way``, ``bucket`` and ``slot`` for a way hit, or
+       ``in_stash`` and ``stash_index`` for a stash hit. The fields of the
+       other kind of location are 0, and so is every location field on a
+       miss
+   * - ENTRY_READ
+     - ``entry`` of the addressed way, bucket and slot
+   * - STASH_READ
+     - ``entry`` of the addressed stash index
+   * - Others
+     - All zero
+
+Initialization
+~~~~~~~~~~~~~~
+
+While ``init_units_active`` is high, the bucket at ``init_units_index`` is
+written with zeros in both ways, for indexes below ``BUCKETS``. The stash is
+cleared in the same cycles. Every entry therefore reads as all zeros after
+initialization, key and ``sub_id`` included. ``BUCKETS`` must not exceed the
+length of the initialization pass.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+``BUCKETS`` must be a power of two of at least 2. Below 512, the low bits of
+a hash or of the command bucket address the way, and a LOOKUP reports the
+bucket that was read. ``STASH_ENTRIES`` can be 1 to 8, and a STASH_WRITE or
+STASH_READ to a higher index writes nothing and reads 0.
+
+Timing
+------
+
+The longest S0 path runs from the slot counter through the slot decode and
+the token multiplexer, then through the CRC of a LOOKUP key (an XOR tree of
+about six levels) and the address multiplexer into the SRAM address pins.
+The S2 path compares 76-bit keys for twelve candidates and selects the
+winner from registered SRAM data and stash flops. Neither path contains an
+SRAM output.
+
+Verification
+------------
+
+The scheduler checker keeps its own slot counter and pending model and
+asserts that every descriptor leaves unchanged in the first cycle of its
+slot with its wait, that none is lost, duplicated or overwritten, that the
+wait is at most 8, and that the host command is taken exactly in slot 8
+within one period. The table checker keeps a shadow table that applies
+every command atomically at its S0 and asserts that every token leaves S3
+with the outcome the shadow gave it, and that a frame's hashes match its
+key.
+
+``make formal`` runs ``dv/formal/slot_determinism.sby``. Its ``prove`` task
+proves the scheduler properties without a bound by k-induction (depth 2,
+smtbmc with bitwuzla). The environment assumes a reset in the first cycle,
+a ready that rises once, the tap rule on every port and a command held until
+taken. The induction is strengthened by invariants that tie the reference
+model to the slot counter and the pending registers. Its ``cover`` task
+reaches a wait of 0 and of 8, a host wait of 8 and all eight ports arriving
+in one host slot.
