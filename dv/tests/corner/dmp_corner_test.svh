@@ -22,6 +22,7 @@ virtual class dmp_corner_test;
   // Records read by the test
   queue_read_t records_read[$];
   bit reader_enabled;
+  bit reader_busy;
   int reader_interval;
   int record_mismatches;
   int record_decreases;
@@ -38,6 +39,7 @@ virtual class dmp_corner_test;
   int last_sub[NUM_PORTS];
   int verdicts_seen;
   int expectations_checked;
+  dmp_tap_job last_job;
 
   function new(dmp_env env, string name);
     this.env = env;
@@ -251,6 +253,7 @@ virtual class dmp_corner_test;
     int count;
     int predicted;
     dmp_tap_job job = send(port, octets, mac_error, ber_clean, text);
+    last_job = job;
     while (!job.done) @(negedge vif.clk);
     count = port_verdicts[port];
     env.wait_until(job.tlast_cycle + TLAST_TO_S0 + SLOT_PERIOD + S0_TO_S5 + 1);
@@ -278,6 +281,23 @@ virtual class dmp_corner_test;
           "%s: verdict %s, expected %s", text, reason_name(last_reason[port]), reason_name(expected)
           ));
   endtask
+
+  // Deadline in 256 ns units of a refresh at time T with a TAL in ms
+  static function bit [45:0] deadline_of(longint unsigned timestamp, bit [31:0] tal_ms);
+    longint unsigned sum = timestamp + 64'(tal_ms) * 64'd1_000_000;
+    longint unsigned units = sum / 64'd256;
+    if (sum % 64'd256 != 0) units++;
+    return units[45:0];
+  endfunction
+
+  // Compare the model's deadline after a refresh with the formula of the specification
+  function void expect_deadline(int sub, dmp_tap_job job, bit [31:0] tal_ms);
+    longint unsigned timestamp = env.model.tod_at(job.tlast_cycle);
+    bit [45:0] expected = deadline_of(timestamp, tal_ms);
+    if (!env.model.states[sub].armed || env.model.states[sub].deadline != expected)
+      error($sformatf("subscription %0d: the model holds deadline 0x%012h armed %0d, expected 0x%012h",
+                      sub, env.model.states[sub].deadline, env.model.states[sub].armed, expected));
+  endfunction
 
   // Stream of one test subscription
   function dmp_ied_frame make_stream(int index, bit vlan_tagged = 1'b0);
@@ -396,7 +416,9 @@ virtual class dmp_corner_test;
     bit got;
     forever begin
       if (reader_enabled && vif.rst_n) begin
+        reader_busy = 1'b1;
         poll_queue(got);
+        reader_busy = 1'b0;
         if (!got) repeat (reader_interval) @(negedge vif.clk);
       end else @(negedge vif.clk);
     end
@@ -405,17 +427,74 @@ virtual class dmp_corner_test;
   // Read until the block and the model both hold nothing
   task drain_queue();
     bit got;
+    bit was_enabled = reader_enabled;
     int empty_polls = 0;
     int guard = 0;
+    reader_enabled = 1'b0;
+    while (reader_busy) @(negedge vif.clk);
     if (!vif.rst_n || !vif.ready) return;
-    while (empty_polls < 2 && guard < 20000) begin
+    while (empty_polls < 2 && guard < 64) begin
       poll_queue(got);
-      guard++;
-      if (got) empty_polls = 0;
-      else if (env.model.head_index >= env.model.records.size()) empty_polls++;
-      else repeat (4) @(negedge vif.clk);
+      if (got) begin
+        empty_polls = 0;
+        guard = 0;
+      end else if (env.model.head_index >= env.model.records.size()) empty_polls++;
+      else begin
+        guard++;
+        repeat (4) @(negedge vif.clk);
+      end
     end
+    reader_enabled = was_enabled;
   endtask
+
+  // Pause the background reader
+  task stall_reader();
+    reader_enabled = 1'b0;
+    while (reader_busy) @(negedge vif.clk);
+  endtask
+
+  // Records read so far of one subscription, type and source
+  function int records_of(int sub, bit kind, bit source);
+    int count = 0;
+    foreach (records_read[i])
+      if (records_read[i].info[9:0] == 10'(sub) && records_read[i].info[16] == kind &&
+          records_read[i].info[17] == source)
+        count++;
+    return count;
+  endfunction
+
+  function int records_for(int sub);
+    int count = 0;
+    foreach (records_read[i]) if (records_read[i].info[9:0] == 10'(sub)) count++;
+    return count;
+  endfunction
+
+  function int model_records_of(int sub, bit kind, bit source);
+    int count = 0;
+    foreach (env.model.records[i])
+      if (env.model.records[i].sub_id == 10'(sub) && env.model.records[i].kind == kind &&
+          env.model.records[i].source == source && !env.model.records[i].dropped)
+        count++;
+    return count;
+  endfunction
+
+  static function string record_text(bit kind, bit source);
+    string text = (kind == RECORD_ALARM) ? "ALARM" : "CLEAR";
+    if (source == SOURCE_SWEEPER) return {text, " records from the sweeper"};
+    return {text, " records from frames"};
+  endfunction
+
+  // Expect a record count worked out from the specification, in the model and at the host
+  function void expect_records(int sub, bit kind, bit source, int expected, string text);
+    int count = records_of(sub, kind, source);
+    int predicted = model_records_of(sub, kind, source);
+    if (predicted != expected)
+      error($sformatf("%s: the model has %0d %s for subscription %0d, expected %0d", text,
+                      predicted, record_text(kind, source), sub, expected));
+    if (count != expected)
+      error($sformatf("%s: %0d %s read for subscription %0d, expected %0d", text, count,
+                      record_text(kind, source), sub, expected));
+  endfunction
 
   // Wait with the taps idle and every verdict given
   task quiesce(int extra = 0);

@@ -15,6 +15,10 @@ package dmp_corner_tests_pkg;
   `include "corner_truncated.svh"
   `include "corner_length_forms.svh"
   `include "corner_rollover.svh"
+  `include "corner_tal_limits.svh"
+  `include "corner_irq.svh"
+  `include "corner_storm.svh"
+  `include "corner_queue_overflow.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
@@ -36,6 +40,22 @@ package dmp_corner_tests_pkg;
       end
       "corner_rollover": begin
         corner_rollover test = new(env, name);
+        return test;
+      end
+      "corner_tal_limits": begin
+        corner_tal_limits test = new(env, name);
+        return test;
+      end
+      "corner_irq": begin
+        corner_irq test = new(env, name);
+        return test;
+      end
+      "corner_queue_overflow": begin
+        corner_queue_overflow test = new(env, name);
+        return test;
+      end
+      "corner_storm": begin
+        corner_storm test = new(env, name);
         return test;
       end
       default: return null;
