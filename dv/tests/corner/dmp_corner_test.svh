@@ -285,9 +285,9 @@ virtual class dmp_corner_test;
   // Deadline in 256 ns units of a refresh at time T with a TAL in ms
   static function bit [45:0] deadline_of(longint unsigned timestamp, bit [31:0] tal_ms);
     longint unsigned sum = timestamp + 64'(tal_ms) * 64'd1_000_000;
-    longint unsigned units = sum / 64'd256;
-    if (sum % 64'd256 != 0) units++;
-    return units[45:0];
+    longint unsigned unit_count = sum / 64'd256;
+    if (sum % 64'd256 != 0) unit_count++;
+    return unit_count[45:0];
   endfunction
 
   // Compare the model's deadline after a refresh with the formula of the specification
@@ -295,8 +295,13 @@ virtual class dmp_corner_test;
     longint unsigned timestamp = env.model.tod_at(job.tlast_cycle);
     bit [45:0] expected = deadline_of(timestamp, tal_ms);
     if (!env.model.states[sub].armed || env.model.states[sub].deadline != expected)
-      error($sformatf("subscription %0d: the model holds deadline 0x%012h armed %0d, expected 0x%012h",
-                      sub, env.model.states[sub].deadline, env.model.states[sub].armed, expected));
+      error($sformatf(
+            "subscription %0d: the model holds deadline 0x%012h armed %0d, expected 0x%012h",
+            sub,
+            env.model.states[sub].deadline,
+            env.model.states[sub].armed,
+            expected
+            ));
   endfunction
 
   // Stream of one test subscription
@@ -457,9 +462,9 @@ virtual class dmp_corner_test;
   function int records_of(int sub, bit kind, bit source);
     int count = 0;
     foreach (records_read[i])
-      if (records_read[i].info[9:0] == 10'(sub) && records_read[i].info[16] == kind &&
+    if (records_read[i].info[9:0] == 10'(sub) && records_read[i].info[16] == kind &&
           records_read[i].info[17] == source)
-        count++;
+      count++;
     return count;
   endfunction
 
@@ -472,9 +477,9 @@ virtual class dmp_corner_test;
   function int model_records_of(int sub, bit kind, bit source);
     int count = 0;
     foreach (env.model.records[i])
-      if (env.model.records[i].sub_id == 10'(sub) && env.model.records[i].kind == kind &&
+    if (env.model.records[i].sub_id == 10'(sub) && env.model.records[i].kind == kind &&
           env.model.records[i].source == source && !env.model.records[i].dropped)
-        count++;
+      count++;
     return count;
   endfunction
 
@@ -489,11 +494,27 @@ virtual class dmp_corner_test;
     int count = records_of(sub, kind, source);
     int predicted = model_records_of(sub, kind, source);
     if (predicted != expected)
-      error($sformatf("%s: the model has %0d %s for subscription %0d, expected %0d", text,
-                      predicted, record_text(kind, source), sub, expected));
+      error($sformatf(
+            "%s: the model has %0d %s for subscription %0d, expected %0d",
+            text,
+            predicted,
+            record_text(
+                kind, source
+            ),
+            sub,
+            expected
+            ));
     if (count != expected)
-      error($sformatf("%s: %0d %s read for subscription %0d, expected %0d", text, count,
-                      record_text(kind, source), sub, expected));
+      error($sformatf(
+            "%s: %0d %s read for subscription %0d, expected %0d",
+            text,
+            count,
+            record_text(
+                kind, source
+            ),
+            sub,
+            expected
+            ));
   endfunction
 
   // Wait with the taps idle and every verdict given
