@@ -181,6 +181,8 @@ module dmp_parser_walker
   logic                          fit_arm;
   logic                          pdu_arm;
   logic                          pdu_opens;
+  logic                          all_data_seen;
+  logic                          end_on_pdu_end;
 
   // Value capture
   logic        [    COUNT_W-1:0] value_base;
@@ -475,11 +477,15 @@ module dmp_parser_walker
   assign length_left = length_done_a ? LEFT_W'(length_value_a) - LEFT_W'(1)
       : LEFT_W'(length_value_b);
 
-  // Report the state after the last octet of the frame
-  assign walker_parser_error_p0 = error_next;
-  assign walker_parser_reason_p0 = reason_next;
-  assign walker_parser_complete_p0 = state_next == WALK_DONE
-      && (octet_b_present || role_b == WALK_END || role_b == WALK_DONE);
+  // Report the state after the last octet, where a frame ending on the pdu end still owes its
+  // missing-field check
+  assign all_data_seen = fields_seen_q[FIELD_ALL_DATA]
+      || ((state_q == WALK_TAG || role_b == WALK_TAG) && tag_field[FIELD_ALL_DATA]);
+  assign end_on_pdu_end = state_next == WALK_END && octet_b_present;
+  assign walker_parser_error_p0 = error_next || (end_on_pdu_end && !all_data_seen);
+  assign walker_parser_reason_p0 = error_next ? reason_next : REASON_MISSING_FIELD;
+  assign walker_parser_complete_p0 = end_on_pdu_end || (state_next == WALK_DONE
+      && (octet_b_present || role_b == WALK_END || role_b == WALK_DONE));
   assign walker_parser_fit_check_p0 = fit_arm;
   assign walker_parser_pdu_check_p0 = pdu_arm;
 
