@@ -14,9 +14,13 @@ PYTHON ?= python3
 # Units whose mutants run in CI, named as in dv/mutants/mutants.tsv
 MUTANT_UNITS :=
 
-# Unit or reduced-size top taken through the layout flow
+# Unit or reduced-size top taken through the layout flow, with its top
+# parameters as name value pairs, its square core side in um (empty to follow
+# the utilization) and the last flow stage
 PNR_TOP ?= dmp_slot_scheduler
 PNR_PARAMS ?=
+PNR_CORE ?=
+PNR_STAGE ?= finish
 
 # Yosys abc can hang on a long TMPDIR or an unset TERM
 export TMPDIR := /tmp
@@ -119,8 +123,12 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p build/pnr
 	$(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)"
-	bash syn/pnr_report.sh build/pnr $(PNR_TOP)
+	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) \
+	  $(PNR_STAGE)
+	@if [ "$(PNR_STAGE)" != finish ]; then echo "pnr: stopped after $(PNR_STAGE), no sign-off check"; exit 0; fi; \
+	$(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl run | grep '^pnr:\|^Group\|^---\|^[a-z_]* *-\?[0-9.]*$$'
 
 clean:
 	rm -rf build

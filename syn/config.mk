@@ -1,0 +1,56 @@
+# Layout flow configuration
+
+# Unit or reduced-size top, chosen from the project Makefile
+DMP_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+DMP_TOP ?= dmp_slot_scheduler
+DMP_PARAMS ?=
+DMP_CORE ?=
+
+export PLATFORM = ihp-sg13g2
+export DESIGN_NAME = $(DMP_TOP)
+export DESIGN_NICKNAME = $(DMP_TOP)
+
+# Sources from the RTL file lists, with the RAM wrappers mapped to SRAM macros
+DMP_LIST_WORDS := $(shell cat $(DMP_ROOT)/rtl/dmp.f $(DMP_ROOT)/rtl/dmp_sram_macros.f)
+export VERILOG_FILES = $(addprefix $(DMP_ROOT)/,$(filter %.sv %.v,$(DMP_LIST_WORDS)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(DMP_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(DMP_LIST_WORDS))))
+export VERILOG_DEFINES = -DDMP_SRAM_MACROS
+export VERILOG_TOP_PARAMS = $(DMP_PARAMS)
+export SDC_FILE = $(DMP_ROOT)/syn/constraint.sdc
+
+# Synthesis and corners
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# SRAM macros behind the RAM wrappers
+DMP_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+DMP_MACROS = \
+  RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_1P_1024x16_c2_bm_bist \
+  RM_IHPSG13_1P_1024x8_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x16_c2_bm_bist
+export ADDITIONAL_LEFS = $(foreach macro,$(DMP_MACROS),$(DMP_SRAM)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(DMP_MACROS),$(DMP_SRAM)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(DMP_MACROS),$(DMP_SRAM)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(DMP_MACROS),$(DMP_SRAM)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(DMP_MACROS),$(DMP_SRAM)/lib/$(macro)_fast_1p32V_m55C.lib)
+export PDN_TCL = $(DMP_ROOT)/syn/pdn.tcl
+
+# Floorplan
+# The power ring needs a core of at least 100 um placed 20 um inside the die.
+# DMP_CORE gives the side of a square core in um, otherwise the core follows
+# the utilization.
+ifneq ($(DMP_CORE),)
+export DIE_AREA = 0 0 $(shell echo $$(($(DMP_CORE) + 40))) $(shell echo $$(($(DMP_CORE) + 40)))
+export CORE_AREA = 20 20 $(shell echo $$(($(DMP_CORE) + 20))) $(shell echo $$(($(DMP_CORE) + 20)))
+else
+export CORE_UTILIZATION = 40
+export CORE_MARGIN = 20
+endif
+export PLACE_DENSITY ?= 0.6
+export MACRO_PLACE_HALO = 20 20
