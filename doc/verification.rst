@@ -152,7 +152,9 @@ To run one test by hand, build the bench and pass the test name::
       +verilator+rand+reset+2
 
 ``+TOD_START=n`` sets the first ``tod_ns`` value and ``+MAX_CYCLES=n`` the
-watchdog limit.
+watchdog limit. ``+TRACE`` prints every checked verdict with its S5 cycle and
+every checked record with the cycle it was raised, which is the quickest way
+to see how a failing frame was classified.
 
 Writing a test
 --------------
@@ -285,3 +287,7 @@ specification before either side changes.
   so a change of ``ACTION_*`` with frames in flight may show either.
 * An entry that was never written since initialization has a known valid bit
   of 0 and an unknown key and ``sub_id``.
+* A record raised while the queue holds 2,040 records or more may be kept or
+  dropped. The scoreboard accepts the block's choice there, keeps the model's
+  level and drop count in step with it, and still requires the kept records to
+  be in raised order and ``QUEUE_DROP_COUNT`` to equal the number missing.
