@@ -9,6 +9,8 @@ RTL_LIST := rtl/dmp.f
 MACRO_LIST := rtl/dmp_sram_macros.f
 WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 SRAM_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SRAM_LIBRARY = -y $(SRAM_MODELS) -v $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  -v $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
 PYTHON ?= python3
 
 # Units whose mutants run in CI, named as in dv/mutants/mutants.tsv
@@ -35,15 +37,13 @@ lint:
 	@$(MAKE) --no-print-directory -k lint-verilator lint-slang format-check
 	@echo "lint: passed"
 
-# The PDK models of the SRAM macros contain specify blocks and lack a final
-# newline, so those two rules are off in the macro build only.
 lint-verilator:
 	@echo "lint: verilator -Wall, behavioral RAMs"
 	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f $(RTL_LIST)
 	@test -d "$(SRAM_MODELS)" || { echo "lint: SRAM models not found in $(SRAM_MODELS)"; exit 1; }
 	@echo "lint: verilator -Wall, SRAM macros"
-	verilator --lint-only -Wall -Wno-SPECIFYIGN -Wno-EOFNEWLINE -DDMP_SRAM_MACROS \
-	  --top-module $(TOP) $(WAIVERS) -f $(RTL_LIST) -f $(MACRO_LIST) -y $(SRAM_MODELS)
+	verilator --lint-only -Wall -DDMP_SRAM_MACROS --top-module $(TOP) $(WAIVERS) \
+	  -f $(RTL_LIST) -f $(MACRO_LIST) $(SRAM_LIBRARY)
 
 lint-slang:
 	@echo "lint: slang, behavioral RAMs"
@@ -51,7 +51,7 @@ lint-slang:
 	@test -d "$(SRAM_MODELS)" || { echo "lint: SRAM models not found in $(SRAM_MODELS)"; exit 1; }
 	@echo "lint: slang, SRAM macros"
 	slang -q -Werror --top $(TOP) -DDMP_SRAM_MACROS -f $(RTL_LIST) -f $(MACRO_LIST) \
-	  -y $(SRAM_MODELS) --libext .v
+	  $(SRAM_LIBRARY) --libext .v
 
 # Check Verible formatting of every SystemVerilog file
 format-check:
