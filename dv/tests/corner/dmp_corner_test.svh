@@ -34,6 +34,9 @@ virtual class dmp_corner_test;
   // Verdicts seen on the ports, by subscription and reason
   int verdicts_by_sub[int][int];
   int verdicts_by_reason[NUM_REASONS];
+  int predicted_by_sub[int][int];
+  int predicted_by_reason[NUM_REASONS];
+  bit predicted_counted[int];
   int last_reason[NUM_PORTS];
   int port_verdicts[NUM_PORTS];
   int last_sub[NUM_PORTS];
@@ -103,12 +106,63 @@ virtual class dmp_corner_test;
         if (vif.verdict_hit[p] === 1'b1)
           verdicts_by_sub[int'(vif.verdict_sub_id[p])][int'(vif.verdict_reason[p])]++;
       end
+
+      // Tally the model's verdicts as soon as their tokens are processed
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        foreach (env.model.port_pending[p][i]) begin
+          int id = env.model.port_pending[p][i];
+          verdict_t verdict;
+          if (predicted_counted.exists(id) || !env.model.verdicts.exists(id)) continue;
+          verdict = env.model.verdicts[id];
+          if (!verdict.resolved) continue;
+          predicted_counted[id] = 1'b1;
+          predicted_by_reason[verdict.reason]++;
+          if (verdict.hit) predicted_by_sub[int'(verdict.sub_id)][verdict.reason]++;
+        end
+      end
     end
   endtask
 
   function int seen(int sub, int reason);
     if (!verdicts_by_sub.exists(sub) || !verdicts_by_sub[sub].exists(reason)) return 0;
     return verdicts_by_sub[sub][reason];
+  endfunction
+
+  function int predicted(int sub, int reason);
+    if (!predicted_by_sub.exists(sub) || !predicted_by_sub[sub].exists(reason)) return 0;
+    return predicted_by_sub[sub][reason];
+  endfunction
+
+  // A count of verdicts worked out from the specification, in the model and at the ports
+  function void expect_seen(int sub, int reason, int least, int most, string text);
+    if (predicted(sub, reason) < least || predicted(sub, reason) > most)
+      error($sformatf(
+            "%s: the model gives subscription %0d %0d %s verdicts, expected %0d to %0d",
+            text,
+            sub,
+            predicted(
+                sub, reason
+            ),
+            reason_name(
+                reason
+            ),
+            least,
+            most
+            ));
+    if (seen(sub, reason) < least || seen(sub, reason) > most)
+      error($sformatf(
+            "%s: subscription %0d got %0d %s verdicts, expected %0d to %0d",
+            text,
+            sub,
+            seen(
+                sub, reason
+            ),
+            reason_name(
+                reason
+            ),
+            least,
+            most
+            ));
   endfunction
 
   // Timing helpers

@@ -18,6 +18,9 @@ package dmp_corner_tests_pkg;
   `include "corner_tal_limits.svh"
   `include "corner_irq.svh"
   `include "corner_storm.svh"
+  `include "corner_timestamps.svh"
+  `include "corner_publishers.svh"
+  `include "corner_review.svh"
   `include "corner_queue_overflow.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
@@ -56,6 +59,18 @@ package dmp_corner_tests_pkg;
       end
       "corner_storm": begin
         corner_storm test = new(env, name);
+        return test;
+      end
+      "corner_timestamps": begin
+        corner_timestamps test = new(env, name);
+        return test;
+      end
+      "corner_publishers": begin
+        corner_publishers test = new(env, name);
+        return test;
+      end
+      "corner_review": begin
+        corner_review test = new(env, name);
         return test;
       end
       default: return null;
