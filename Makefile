@@ -76,7 +76,8 @@ test:
 
 elab:
 	@mkdir -p build/elab
-	yosys -q -l build/elab/yosys.log -c syn/elab.tcl
+	@yosys -q -l build/elab/yosys.log -c syn/elab.tcl || \
+	  { grep -A4 "error:" build/elab/yosys.log | head -n 40; exit 1; }
 
 mutants:
 	bash dv/mutants/run.sh $(MUTANT_UNITS)

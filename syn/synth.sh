@@ -15,7 +15,10 @@ rm -rf "$out"
 mkdir -p "$out"
 
 echo "synth: yosys, log in $out/yosys.log"
-yosys -q -l "$out/yosys.log" -c syn/synth.tcl
+if ! yosys -q -l "$out/yosys.log" -c syn/synth.tcl; then
+  grep -A4 "error:" "$out/yosys.log" | head -n 40
+  exit 1
+fi
 
 echo "synth: sta at the slow and fast corners"
 DMP_MACROS=$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$out/dmp_top.v" | sort -u | tr '\n' ' ') \
