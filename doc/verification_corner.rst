@@ -1,0 +1,258 @@
+Corner cases
+============
+
+The corner bench drives Durant-MAP with modelled IEDs and with frames built
+to sit exactly on the limits of the specification. It reuses the top-level
+environment and reference model, so every verdict, record and register read
+is still compared with the model by the scoreboard. On top of that, each test
+checks the outcome it was written for (a reason, a record count, an ``irq``
+level) against a value worked out by hand from the specification, and checks
+that the model agrees with that value too.
+
+The bench is ``dv/benches/corner.f`` with the top module ``tb_corner``. Its
+tests are listed in ``dv/tests/regression_corner.txt``.
+
+IED publisher models
+--------------------
+
+A publisher models one GOOSE stream of one IED. It is placed on one port and
+holds a template frame with the stream's addresses, APPID, names, confRev and
+optional fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Class (``dv/tb/ied/``)
+     - Contents
+   * - ``dmp_ied_frame``
+     - Encoder of one frame: Ethernet header, optional 802.1Q tag, GOOSE
+       header with Length counted from APPID, and the goosePdu children in
+       table order. It records the position of every TLV, and it lets you
+       choose the width of each integer, the length form of each TLV and of
+       the goosePdu, padding, FCS octets and a truncation point
+   * - ``dmp_ied_publisher``
+     - Counters, retransmission schedule and faults of one stream
+   * - ``dmp_ied_emission``
+     - One frame handed to a tap, with its MAC error flag and a note
+
+A publisher starts with stNum 1 and sqNum 1. A state change increments stNum
+and sends sqNum 0 at once, then retransmits after the first interval and
+doubles the interval on every retransmission up to the heartbeat. Both
+counters wrap from 0xFFFFFFFF to 1. A restart sets both counters back to 1.
+TAL is either fixed or a factor times the interval to the next frame, rounded
+up to whole milliseconds. The ``t`` field carries the time of the last state
+change as a UtcTime, and ``allData`` carries valid boolean, bit-string and
+integer entries, so that tshark decodes the whole PDU.
+
+Faults are drawn per frame with a percentage, or set for the next frame only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Fault
+     - Effect
+   * - Loss
+     - The frame is not sent, the counters still advance
+   * - Duplicate
+     - The frame is sent twice
+   * - Reorder
+     - The frame is held back and sent after the next one
+   * - Corruption
+     - One of the faults below is put into the frame
+   * - Silent window
+     - Nothing is sent between two times, so supervision lapses
+   * - Restart
+     - Counters go back to 1 with a new burst
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Corruption
+     - Change
+     - Reason
+   * - ``CORRUPT_TRUNCATE``
+     - Frame cut inside the goosePdu
+     - TRUNCATED
+   * - ``CORRUPT_PDU_LENGTH``
+     - goosePdu length off by one
+     - BAD_LENGTH
+   * - ``CORRUPT_CHILD_OVERRUN``
+     - allData longer than the goosePdu
+     - BAD_LENGTH
+   * - ``CORRUPT_HEADER_LENGTH_SHORT``, ``_LONG``
+     - Length below 8, or too long with padding
+     - BAD_LENGTH
+   * - ``CORRUPT_HEADER_LENGTH_EIGHT``
+     - Length exactly 8
+     - MISSING_FIELD
+   * - ``CORRUPT_INDEFINITE``, ``CORRUPT_LONG_FORM``
+     - Length octet 0x80, 0x83 or 0x84 on a child
+     - UNSUPPORTED_LENGTH
+   * - ``CORRUPT_PDU_TAG``, ``CORRUPT_UNKNOWN_TAG``, ``CORRUPT_ORDER``,
+       ``CORRUPT_REPEAT``
+     - Wrong goosePdu tag, unknown, swapped or repeated child
+     - UNKNOWN_FIELD
+   * - ``CORRUPT_MISSING``
+     - A mandatory child left out
+     - MISSING_FIELD
+   * - ``CORRUPT_INTEGER_EMPTY``, ``_LONG``, ``_NO_ZERO``
+     - Integer of 0 or 6 to 9 octets, or 5 octets without a leading zero
+     - BAD_VALUE
+   * - ``CORRUPT_BOOLEAN_SIZE``
+     - Boolean of 0, 2 or 3 octets
+     - BAD_VALUE
+   * - ``CORRUPT_MAC_ERROR``
+     - ``tap_tuser`` on a random beat
+     - MAC_ERROR
+   * - ``CORRUPT_BIT_FLIP``
+     - One bit flipped after the Ethernet header
+     - Any
+
+Times in the publishers are ``tod_ns`` values. To keep runs short, a test can
+raise ``env.ptp.ps_per_cycle`` to 1,000,000, so that the time of day advances
+1 us per cycle and 300 ms of traffic takes 300,000 cycles. The sweeper then
+visits each subscription about once per millisecond of ``tod_ns``, so tests
+that run compressed use TAL values of several milliseconds. The storm and
+timestamp tests run at the nominal rate, because they measure alarm lateness
+in real time.
+
+Captures and the tshark check
+-----------------------------
+
+Every frame a corner test sends is written to ``build/pcap/<test>.pcap``, a
+classic pcap file with link type Ethernet, stamped with the time of day of the
+frame's tlast cycle. At the end of the test the capture is decoded with::
+
+    tshark -n -r build/pcap/<test>.pcap -T fields -E occurrence=f \
+      -e frame.number -e goose.appid -e goose.length \
+      -e goose.timeAllowedtoLive -e goose.stNum -e goose.sqNum -e goose.confRev
+
+For every frame that the reference model parses without error, the APPID,
+header Length, TAL, stNum, sqNum and confRev that tshark decodes must equal
+the model's parse of the same octets. The dissector reads TAL and confRev as
+signed 32-bit integers, so those fields are compared modulo 2^32. Frames whose
+integers start with an octet of 0x80 or more are skipped, because BER reads
+them as negative while the specification reads them as unsigned. The test
+fails when tshark is not installed, exits with an error, prints a line that
+cannot be parsed, or prints a line count different from the frame count.
+
+Running the tests
+-----------------
+
+Run the corner tests with::
+
+    python3 dv/run_tests.py --bench corner
+
+or build the bench by hand and pass a test name::
+
+    verilator --binary --timing --assert -Wno-fatal --x-assign unique \
+      --x-initial unique -Mdir build/bench_corner -f dv/benches/corner.f
+    build/bench_corner/Vtb_corner +TEST=corner_review +verilator+seed+1 \
+      +verilator+rand+reset+2
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 54 22
+
+   * - Test
+     - Covers
+     - Measures
+   * - ``corner_pcap_tshark``
+     - Twenty publishers with every combination of goID, simulation and
+       ndsCom, tagged and untagged, padded and unpadded, with and without FCS
+       octets, integers of 1 to 5 octets and non-minimal widths, bursts and
+       heartbeats, one corrupting and duplicating
+     - Frames compared by tshark
+   * - ``corner_optional_fields``
+     - goID, simulation and ndsCom each absent, false and true, on a live
+       subscription, and a simulation subscription that needs the flag
+       present and true
+     - None
+   * - ``corner_truncated``
+     - Frames cut after every octet of the Ethernet header, tag and GOOSE
+       header, after the goosePdu tag and inside its length, and after the
+       tag, inside the length, before, inside and after the content of every
+       child, for short and long length forms. An unpadded whole frame is
+       accepted, a cut frame with a MAC error is MAC_ERROR
+     - None
+   * - ``corner_length_forms``
+     - 0x81 and 0x82 forms, minimal or not, on every child and the goosePdu,
+       allData long enough for natural 0x81 and 0x82 lengths, 0x80, 0x83,
+       0x84 and 0x85 to 0xFF on every child and the goosePdu, Length 0 to 10,
+       Length and goosePdu length off in both directions, Length beyond the
+       frame, children past the goosePdu end
+     - None
+   * - ``corner_rollover``
+     - stNum and sqNum across 0xFFFFFFFF to 1, 0 after a wrap, both sides of
+       the half range, and four publishers whose retransmissions and state
+       changes wrap
+     - None
+   * - ``corner_tal_limits``
+     - TAL 0 in one, two and five octets (lapse, INITIAL with CLEAR, late
+       refresh), TAL 0xFFFFFFFF with a time step to 30 us before the lapse,
+       and the same with T + TAL wrapping past 2^64 ns. Deadlines are
+       compared with the formula of the specification
+     - None
+   * - ``corner_irq``
+     - CMD_DONE, TAP_OVERRUN, QUEUE_LEVEL and QUEUE_AGE with and without
+       their enables, W1C with and without strobes, writes to RO bits,
+       threshold 0, one ALARM below the level threshold so only the age
+       source fires, and byte strobes on every RW register and on ``CMD``
+     - Age ``irq`` delay
+   * - ``corner_queue_overflow``
+     - 32 TAL-0 streams fill the stalled queue past 2,048 records, then
+       level, drop count, overflow status and ``irq``, the drain, W1C,
+       recovery CLEARs and COUNT_CLEAR
+     - None
+   * - ``corner_storm``
+     - 1,024 subscriptions lapse within 66 us with the host stalled, then
+       all recover, so the queue holds exactly 2,048 records
+     - ``alarm_lateness_max_ns``, ``alarm_early``, ``records``
+   * - ``corner_timestamps``
+     - 96 streams with TAL 0 and 1 ms under random traffic, and eight
+       cycles with a sweeper ALARM, a frame ALARM and a frame CLEAR at once
+     - ``record_timestamp_mismatches``, ``records``
+   * - ``corner_publishers``
+     - Twelve publishers over 300 ms of compressed time: clean, lossy,
+       duplicating, reordering, corrupting, mixed, a silent window that
+       lapses and a restart. Two seeds
+     - None
+   * - ``corner_review``
+     - A state reset with its S5 one cycle after to four cycles before the
+       sweeper decision, a late frame with its S5 two cycles after to five
+       cycles before it, two ports with the deadline between their
+       timestamps at eight offsets, simulation and confRev changes with both
+       streams running, supervision disabled near the deadline with and
+       without the clear option, an unsupervised restart, a lapsed and an
+       armed stream across a forward step past the half range and a backward
+       step. Every stream here omits simulation and ndsCom
+     - None
+
+Interpretations
+---------------
+
+The corner tests expect the following where the specification is not
+explicit. Each one is a question for the specification, not a tolerance.
+
+* The distance rule makes 0 after 0xFFFFFFFF the same value (DUPLICATE for
+  sqNum) and 0 after 0xFFFFFFFE one ahead, while 0xFFFFFFFF after 0 is behind.
+  ``corner_rollover`` expects exactly these results.
+* A frame at S5 in the cycle of a sweeper ALARM for its subscription is
+  classified INITIAL, because the alarm flag it sees is already set.
+* A state reset with its S5 four or more cycles before a sweeper decision
+  leaves nothing to raise, so no ALARM follows.
+* A forward step of more than half the compare range makes an armed deadline
+  look far ahead, so it never lapses and the next frame is on time.
+* The age source raises ``irq`` exactly two cycles after the first cycle in
+  which ``tod_ns`` minus the head timestamp reaches the limit.
+* A header Length of 9 or 10, which leaves no room for the goosePdu length,
+  gives BAD_LENGTH.
+* A write to ``CMD`` starts a command whatever its strobes, with the opcode
+  and CLEAR_STATE merged from the strobed bytes. The tests only write ``CMD``
+  with the opcode byte strobed.
