@@ -43,11 +43,9 @@ class corner_irq extends dmp_corner_test;
   // One TAL-0 refresh, then wait for the sweeper to raise its ALARM
   task lapse_once(int sub);
     dmp_ied_frame frame = counters(stream, 32'd1, 32'(++sq_num), 32'd0);
-    int records = env.model.records.size();
+    bit fresh = !env.model.states[sub].state_valid || env.model.states[sub].alarm;
     expect_verdict(sq_num % NUM_PORTS, frame.serialize(),
-                   sq_num == 1 ? REASON_INITIAL :
-                   env.model.states[sub].alarm ? REASON_INITIAL : REASON_RETRANSMISSION,
-                   "TAL-0 frame");
+                   fresh ? REASON_INITIAL : REASON_RETRANSMISSION, "TAL-0 frame");
     while (!env.model.states[sub].alarm) @(negedge vif.clk);
     env.wait_cycles(QUEUE_VISIBLE_CYCLES + 2);
   endtask
@@ -148,11 +146,14 @@ class corner_irq extends dmp_corner_test;
     longint unsigned timestamp;
     bit got;
     localparam int unsigned LIMIT_NS = 20_000;
+    env.host.state_reset(150);
     env.host.write(REG_QUEUE_THRESHOLD, 32'd4);
     env.host.write(REG_QUEUE_AGE_LIMIT, LIMIT_NS);
     env.host.write(REG_INT_ENABLE, 32'h03);
     expect_irq_steady(1'b0, 4, "age source with an empty queue");
     lapse_once(150);
+    if (env.model.queue_level != 1)
+      error($sformatf("the model holds %0d records, expected one ALARM", env.model.queue_level));
     raised = env.model.records[env.model.records.size()-1].raised;
     timestamp = env.model.records[env.model.records.size()-1].timestamp;
     rise = -1;

@@ -132,7 +132,7 @@ class corner_timestamps extends dmp_corner_test;
           $sformatf(
           "%0d timestamps differ from the model, %0d decrease", record_mismatches, record_decreases
           ));
-    $display("MEASURE record_timestamp_mismatches=%0d record_timestamp_decreases=%0d records=%0d",
-             record_mismatches, record_decreases, records_read.size());
+    $display("MEASURE record_timestamp_mismatches=%0d records=%0d", record_mismatches,
+             records_read.size());
   endtask
 endclass
