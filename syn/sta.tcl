@@ -20,6 +20,12 @@ read_sdc syn/constraint.sdc
 
 # Time data pins only, because the reset tree is not buffered before placement
 set sta_recovery_removal_checks_enabled 0
+set reset_nets [get_nets -quiet -of_objects [get_pins -quiet */RESET_B]]
+set reset_drivers [get_pins -quiet -of_objects $reset_nets -filter "direction == output"]
+if {[llength $reset_drivers] > 0} {
+  set_false_path -through $reset_drivers
+}
+puts "sta: [llength $reset_drivers] reset drivers left out"
 
 # Report the worst paths and the slack of each group
 report_checks -path_delay max -scenes slow -group_path_count 3 > $out/setup_slow.rpt

@@ -16,7 +16,13 @@ yosys hierarchy -check -top $top
 # Map to the standard cells at the slow corner
 yosys synth -top $top -flatten
 yosys dfflibmap -liberty $stdcell
-yosys abc -D 12500 -liberty $stdcell
+# Buffer and size the mapped logic, because unbuffered fanout swamps the timing
+set constraints [open $out/abc.constr w]
+puts $constraints "set_driving_cell sg13g2_buf_4\nset_load 0.01"
+close $constraints
+set script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;dretime;strash;&get,-n;&dch,-f;&nf,{D};&put;"
+append script "buffer,-c;topo;stime,-c;upsize,-c,{D};dnsize,-c,{D}"
+yosys abc -D 12500 -liberty $stdcell -constr $out/abc.constr -script $script
 yosys opt_clean -purge
 yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 yosys setundef -zero
