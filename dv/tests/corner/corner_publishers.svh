@@ -49,7 +49,7 @@ class corner_publishers extends dmp_corner_test;
     end
     publishers[1].loss_percent = 15;
     publishers[2].duplicate_percent = 15;
-    publishers[3].reorder_percent = 15;
+    publishers[3].reorder_percent = 25;
     publishers[4].corrupt_percent = 15;
     publishers[7].loss_percent = 5;
     publishers[7].duplicate_percent = 5;
@@ -78,6 +78,7 @@ class corner_publishers extends dmp_corner_test;
            ));
     end
     foreach (publishers[i]) publishers[i].stop();
+    flush_publishers(publishers);
     quiesce();
     drain_queue();
     foreach (publishers[i]) note(publishers[i].summary());

@@ -263,9 +263,14 @@ virtual class dmp_corner_test;
       send_emissions(emissions);
       repeat (stride) @(negedge vif.clk);
     end
+  endtask
+
+  // Send the frames still held back for reordering
+  function void flush_publishers(dmp_ied_publisher publishers[$]);
+    dmp_ied_emission emissions[$];
     foreach (publishers[i]) publishers[i].flush(emissions);
     send_emissions(emissions);
-  endtask
+  endfunction
 
   // Expected outcomes worked out from the specification
 
