@@ -117,7 +117,8 @@ raise ``env.ptp.ps_per_cycle`` to 1,000,000, so that the time of day advances
 visits each subscription about once per millisecond of ``tod_ns``, so tests
 that run compressed use TAL values of several milliseconds. The storm and
 timestamp tests run at the nominal rate, because they measure alarm lateness
-in real time.
+and timestamps in real time. The storm test runs the clock 64 times fast only
+while every deadline is still more than 20 us away.
 
 Captures and the tshark check
 -----------------------------
