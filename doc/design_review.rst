@@ -29,33 +29,33 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - A refreshing frame that finds the flag set always clears it and writes
        CLEAR. Any token that writes supervision state cancels the sweeper
        decision in flight for that subscription.
-     - Pending
+     - ``corner/corner_review``
    * - 2
      - A CLEAR could carry an earlier timestamp than its ALARM, when a late
        frame was still in flight while the sweeper raised ALARM.
      - Medium
      - Every record is stamped with ``tod_ns`` in the cycle it is raised. The
        frame keeps its own timestamp on the verdict.
-     - Pending
+     - ``corner/corner_review``, ``corner/corner_timestamps``
    * - 3
      - Every conforming GOOSE frame would be rejected, because the header
        Length was taken as the APDU length after the header.
      - High
      - The APDU ends Length octets after the start of APPID.
-     - Pending
+     - ``corner/corner_pcap_tshark``, ``corner/corner_length_forms``
    * - 4
      - Mode changes were not atomic. A change of simulation mode, confRev or
        supervision enable took two commands, and frames between them were
        classified against the wrong counters.
      - Medium
      - A config write can also reset the state in the same token.
-     - Pending
+     - ``corner/corner_review``
    * - 5
      - A lone record could wait forever below the interrupt level.
      - Medium
      - A second interrupt source fires when the head record is older than a
        programmable time.
-     - Pending
+     - ``corner/corner_irq``
    * - 6
      - Forwarding missed the token directly ahead, so two frames of one
        subscription in adjacent slots could both count as new events.
@@ -69,7 +69,7 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - Medium
      - A refresh is late only when T is at least one 256 ns unit past the
        stored deadline.
-     - Pending
+     - ``corner/corner_review``
    * - 8
      - Host commands could starve when every port slot held a descriptor.
      - Low
@@ -80,7 +80,7 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
        1,024 CLEARs.
      - Low
      - The queue holds 2,048 records.
-     - Pending
+     - ``corner/corner_storm``
    * - 10
      - With supervision disabled, a publisher that restarted its counters was
        classed stale indefinitely, because only the alarm flag lets a stream

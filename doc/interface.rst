@@ -371,7 +371,9 @@ fails a check changes nothing. A frame that passes is classified.
 Counters wrap from 0xFFFFFFFF to 1. The distance from a stored value s to a
 received value r is d = (r - s - (r < s ? 1 : 0)) mod 2^32. The received
 value is the same when d = 0, ahead when 1 <= d < 2^31 and behind when
-d >= 2^31.
+d >= 2^31. For example, 1 after 0xFFFFFFFF is one ahead, and so is 0 after
+0xFFFFFFFE. A sqNum of 0 after 0xFFFFFFFF counts as the same value, because
+the wrap skips 0.
 
 .. list-table::
    :header-rows: 1
@@ -448,11 +450,18 @@ S5 cycle s. The flag it sees includes a sweeper ALARM raised in cycle s.
    flag stays clear.
 3. Otherwise nothing is written to the queue.
 
-In every case the subscription is then rearmed with its new deadline. Records
+In every case the subscription is then rearmed with its new deadline.
+Because a sweeper ALARM raised in cycle s is seen by the frame at S5 in cycle
+s, such a frame is classified INITIAL. Records
 of a frame are written only when the config's sup_enable is set.
 
 Tokens that write supervision state are refreshing frames, state resets and
 config writes with the clear option.
+
+The block neither detects nor corrects steps of the time of day. A step
+moves every pending deadline by the same amount in real time, and a forward
+step of more than half the compare range makes an armed deadline look far
+ahead, so that stream does not lapse until it is refreshed again.
 
 Note that the sweeper uses the enable stored at the last refresh and a frame
 uses the current config. To avoid an ALARM without its CLEAR, change
@@ -653,7 +662,8 @@ read 0.
      - CMD
      - RW
      - 0
-     - [3:0] OPCODE, [8] CLEAR_STATE. A write starts the command
+     - [3:0] OPCODE, [8] CLEAR_STATE. A write starts the command with
+       the fields as merged by the strobes
    * - 0x044
      - CMD_STATUS
      - RO
