@@ -239,6 +239,9 @@ signal.
      - The hash examples, TAL and counters at 0 and 0xFFFFFFFF, Length 0 to
        12, frames of 1 to 30 octets, and frames of 65,534, 65,535 and 65,536
        octets
+   * - ``parser_all``
+     - The directed frames, then shorter runs of every test above in one
+       simulation, for one-line RTL faults
 
 Every test starts traffic while ready is low, so its first frames are
 ignored. The tests pass with 100% line and branch coverage of the parser

@@ -547,6 +547,14 @@ module parser_tb;
       "parser_tap_rule": test_tap_rule(4000);
       "parser_reset": test_reset(120);
       "parser_directed": test_directed();
+      "parser_all": begin
+        test_directed();
+        test_random(3000);
+        test_malformed(3000);
+        test_truncation(2);
+        test_tap_rule(1000);
+        test_reset(30);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
@@ -578,6 +586,14 @@ module parser_tb;
       "parser_tap_rule": ok = overruns > 300 && exact_spacing > 300;
       "parser_reset": ok = resets > 100 && ignored_frames > 50;
       "parser_directed": ok = descriptors > 50;
+      "parser_all": begin
+        ok = overruns > 50 && resets > 25;
+        foreach (reason_count[reason]) begin
+          if (reason == REASON_OK || reason >= REASON_NON_GOOSE && reason <= REASON_TRUNCATED) begin
+            if (reason_count[reason] < 20) ok = 0;
+          end
+        end
+      end
       default: ok = 0;
     endcase
     if (!ok) fail("the test did not reach its coverage goal");
