@@ -1532,6 +1532,8 @@ package dmp_ref_model_pkg;
       if (seq_distance(32'hFFFF_FFFF, 32'd1) != 1) failures++;
       if (seq_distance(32'hFFFF_FFFE, 32'd1) != 2) failures++;
       if (seq_distance(32'd5, 32'd5) != 0) failures++;
+      if (seq_distance(32'hFFFF_FFFE, 32'd0) != 1) failures++;
+      if (seq_distance(32'hFFFF_FFFF, 32'd0) != 0) failures++;
       if (seq_ahead(seq_distance(32'd1, 32'hFFFF_FFFF))) failures++;
       if (!seq_ahead(seq_distance(32'd10, 32'd11))) failures++;
       if (seq_ahead(seq_distance(32'd0, 32'h8000_0000))) failures++;
