@@ -6,6 +6,7 @@ rtl/dmp_init_ctrl.sv
 rtl/dmp_parser_walker.sv
 rtl/dmp_frame_parser.sv
 rtl/dmp_slot_scheduler.sv
+rtl/dmp_table_hash.sv
 rtl/dmp_match_table.sv
 rtl/dmp_state_rmw.sv
 rtl/dmp_supervision.sv

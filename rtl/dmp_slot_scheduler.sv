@@ -14,41 +14,42 @@ module dmp_slot_scheduler
     output dmp_token_t                    sched_table_token_s0
 );
 
-  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SLOT_PERIOD - 1);
-  localparam logic [SLOT_W-1:0] HOST_SLOT_INDEX = SLOT_W'(HOST_SLOT);
   localparam int unsigned DESC_W = $bits(dmp_desc_t);
 
-  logic      [   SLOT_W-1:0]             slot_q;
-  logic      [NUM_PORTS-1:0]             slot_port;
-  logic                                  slot_host;
+  logic      [SLOT_PERIOD-1:0]             slot_q;
+  logic      [  NUM_PORTS-1:0]             slot_port;
+  logic                                    slot_host;
+  logic      [     PORT_W-1:0]             slot_port_index;
 
-  logic      [NUM_PORTS-1:0]             pending_valid_q;
-  logic      [NUM_PORTS-1:0][SLOT_W-1:0] pending_wait_q;
-  dmp_desc_t [NUM_PORTS-1:0]             pending_desc_q;
+  logic      [  NUM_PORTS-1:0]             pending_valid_q;
+  logic      [  NUM_PORTS-1:0][SLOT_W-1:0] pending_wait_q;
+  dmp_desc_t [  NUM_PORTS-1:0]             pending_desc_q;
 
-  logic      [NUM_PORTS-1:0]             port_store;
-  logic      [NUM_PORTS-1:0]             port_leave;
-  logic      [NUM_PORTS-1:0]             port_bypass;
+  logic      [  NUM_PORTS-1:0]             port_store;
+  logic      [  NUM_PORTS-1:0]             port_leave;
+  logic      [  NUM_PORTS-1:0]             port_bypass;
 
-  logic                                  frame_valid;
-  logic      [   SLOT_W-1:0]             frame_wait;
-  dmp_desc_t                             frame_desc;
+  logic                                    frame_valid;
+  logic      [     SLOT_W-1:0]             frame_wait;
+  dmp_desc_t                               frame_desc;
 
-  // Slot counter, held at 0 until ready
+  // One-hot slot counter, held at slot 0 until ready
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_q <= '0;
+      slot_q <= SLOT_PERIOD'(1);
     end else if (init_sched_ready) begin
-      slot_q <= (slot_q == LAST_SLOT) ? '0 : slot_q + 1'b1;
+      slot_q <= {slot_q[SLOT_PERIOD-2:0], slot_q[SLOT_PERIOD-1]};
     end
   end
 
   // Decode slot owner
   always_comb begin
+    slot_port       = slot_q[NUM_PORTS-1:0];
+    slot_host       = slot_q[HOST_SLOT];
+    slot_port_index = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      slot_port[port] = slot_q == SLOT_W'(port);
+      slot_port_index = slot_port_index | ({PORT_W{slot_port[port]}} & PORT_W'(port));
     end
-    slot_host = slot_q == HOST_SLOT_INDEX;
   end
 
   // Route each port descriptor
@@ -91,32 +92,27 @@ module dmp_slot_scheduler
   // Take the host command in its own slot
   assign sched_regs_cmd_taken = init_sched_ready && slot_host && regs_sched_cmd_valid;
 
-  // Slot mux, an and-or over the one-hot slot decode
+  // Slot mux, an and-or over the one-hot slot
   always_comb begin
-    frame_valid = 1'b0;
+    frame_valid = |(port_bypass | port_leave);
     frame_wait  = '0;
     frame_desc  = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      frame_valid = frame_valid | port_bypass[port] | port_leave[port];
       frame_wait = frame_wait | ({SLOT_W{port_leave[port]}} & pending_wait_q[port]);
-      frame_desc  = frame_desc | ({DESC_W{port_bypass[port]}} & parser_sched_desc_p2[port])
+      frame_desc = frame_desc | ({DESC_W{port_bypass[port]}} & parser_sched_desc_p2[port])
           | ({DESC_W{port_leave[port]}} & pending_desc_q[port]);
     end
   end
 
-  // Build the S0 token
+  // Build the S0 token, with the command passed ungated to keep the key hash short
   always_comb begin
-    sched_table_token_s0 = '0;
-    if (sched_regs_cmd_taken) begin
-      sched_table_token_s0.valid = 1'b1;
-      sched_table_token_s0.host  = 1'b1;
-      sched_table_token_s0.cmd   = regs_sched_cmd;
-    end else if (frame_valid) begin
-      sched_table_token_s0.valid     = 1'b1;
-      sched_table_token_s0.port      = slot_q[PORT_W-1:0];
-      sched_table_token_s0.slot_wait = frame_wait;
-      sched_table_token_s0.desc      = frame_desc;
-    end
+    sched_table_token_s0           = '0;
+    sched_table_token_s0.valid     = sched_regs_cmd_taken || frame_valid;
+    sched_table_token_s0.host      = sched_regs_cmd_taken;
+    sched_table_token_s0.port      = frame_valid ? slot_port_index : '0;
+    sched_table_token_s0.slot_wait = frame_wait;
+    sched_table_token_s0.desc      = frame_desc;
+    sched_table_token_s0.cmd       = regs_sched_cmd;
   end
 
 endmodule

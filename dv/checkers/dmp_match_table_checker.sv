@@ -77,6 +77,11 @@ module dmp_match_table_checker
 
     expect_s0       = '0;
     expect_s0.token = token;
+    if (token.host) begin
+      expect_s0.token.desc = '0;
+    end else begin
+      expect_s0.token.cmd = '0;
+    end
     if (frame_goose) begin
       expect_s0.hit    = result.hit;
       expect_s0.sub_id = result.entry.sub_id;

@@ -3,19 +3,19 @@
 module dmp_slot_scheduler_checker
   import dmp_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      init_sched_ready,
-    input logic          [NUM_PORTS-1:0]             parser_sched_valid_p2,
-    input dmp_desc_t     [NUM_PORTS-1:0]             parser_sched_desc_p2,
-    input logic                                      regs_sched_cmd_valid,
-    input dmp_host_cmd_t                             regs_sched_cmd,
-    input logic                                      sched_regs_cmd_taken,
-    input dmp_token_t                                sched_table_token_s0,
-    input logic          [   SLOT_W-1:0]             slot_q,
-    input logic          [NUM_PORTS-1:0]             pending_valid_q,
-    input logic          [NUM_PORTS-1:0][SLOT_W-1:0] pending_wait_q,
-    input dmp_desc_t     [NUM_PORTS-1:0]             pending_desc_q
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        init_sched_ready,
+    input logic          [  NUM_PORTS-1:0]             parser_sched_valid_p2,
+    input dmp_desc_t     [  NUM_PORTS-1:0]             parser_sched_desc_p2,
+    input logic                                        regs_sched_cmd_valid,
+    input dmp_host_cmd_t                               regs_sched_cmd,
+    input logic                                        sched_regs_cmd_taken,
+    input dmp_token_t                                  sched_table_token_s0,
+    input logic          [SLOT_PERIOD-1:0]             slot_q,
+    input logic          [  NUM_PORTS-1:0]             pending_valid_q,
+    input logic          [  NUM_PORTS-1:0][SLOT_W-1:0] pending_wait_q,
+    input dmp_desc_t     [  NUM_PORTS-1:0]             pending_desc_q
 );
 
   localparam int unsigned LAST_SLOT = SLOT_PERIOD - 1;
@@ -114,7 +114,7 @@ module dmp_slot_scheduler_checker
   end
 
   // Design state follows the reference
-  assert property (@(posedge clk) disable iff (!rst_n) slot_q == expect_slot_q);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_q == SLOT_PERIOD'(1) << expect_slot_q);
   assert property (@(posedge clk) disable iff (!rst_n) pending_valid_q == expect_pending_q);
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_state

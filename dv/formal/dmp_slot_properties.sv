@@ -231,7 +231,7 @@ module dmp_slot_properties
   always_comb begin
     if (active) begin
       assert (32'(expect_slot_q) <= LAST_SLOT);
-      assert (u_slot_scheduler.slot_q == expect_slot_q);
+      assert (u_slot_scheduler.slot_q == SLOT_PERIOD'(1) << expect_slot_q);
       assert (u_slot_scheduler.pending_valid_q == expect_pending_q);
       if (!ready_q) begin
         assert (expect_slot_q == '0);
