@@ -16,6 +16,8 @@ executes the table commands and hands the token to the state stage in S3.
      - Slot counter, pending descriptor per port, slot multiplexer
    * - ``rtl/dmp_match_table.sv``
      - Way SRAMs, stash, compare and priority select, command results
+   * - ``rtl/dmp_table_hash.sv``
+     - One bucket hash of a command key, as a parity tree
    * - ``dv/checkers/dmp_slot_scheduler_checker.sv``
      - Reference slot counter and pending model, bound to the scheduler
    * - ``dv/checkers/dmp_match_table_checker.sv``
@@ -26,9 +28,10 @@ executes the table commands and hands the token to the state stage in S3.
 Slot scheduler
 --------------
 
-The slot counter is reset to 0 and holds there while ``init_sched_ready`` is
-low, so the cycle in which ready rises is slot 0. It then counts 0 to 8 and
-wraps. Slot p (0 to 7) selects port p and slot 8 the host.
+The slot counter is a one-hot register of nine bits. It is reset to slot 0
+and holds there while ``init_sched_ready`` is low, so the cycle in which ready
+rises is slot 0. It then rotates through slots 0 to 8. Slot p (0 to 7)
+selects port p and slot 8 the host.
 
 Each port has one pending register with a valid bit, the descriptor and a
 wait count. A descriptor on ``parser_sched_valid_p2`` goes straight to the
@@ -42,10 +45,14 @@ The host command is taken in a slot 8 cycle in which ``regs_sched_cmd_valid``
 is high. ``sched_regs_cmd_taken`` is combinational from the valid and the
 slot, so the register block clears its valid at the end of that cycle.
 
-The token is built from the one-hot slot decode by an and-or multiplexer.
-Fields that do not belong to the token are zero: a frame token has
-``host = 0`` and a zero ``cmd``, and a host token has ``port = 0``,
-``slot_wait = 0`` and a zero ``desc``. An idle slot gives an all-zero token.
+The token is built by an and-or multiplexer over the one-hot slot. Its
+``valid``, ``host``, ``port`` and ``slot_wait`` are exact in every cycle,
+and ``port`` and ``slot_wait`` are 0 for a host token and an idle slot.
+``desc`` is zero in slot 8 and in an idle slot. ``cmd`` carries
+``regs_sched_cmd`` in every cycle, ungated, so the hash of a LOOKUP key does
+not wait for the slot decode. The match table clears the fields a token does
+not own when it registers the token into S1, so from S1 on a frame token has
+a zero ``cmd`` and a host token a zero ``desc``.
 
 Match table
 -----------
@@ -67,11 +74,13 @@ bucket sits in bits 86:0 and slot 1 in bits 173:87, each as a
        both way SRAMs. ENTRY_WRITE writes its entry here with a bit mask
    * - S1
      - SRAM access. The read data is registered at the end of S1, before any
-       logic, because the macro output arrives 6.4 ns after the clock
+       logic, because the macro output arrives 6.4 ns after the clock. In
+       the same cycle the stash entries are compared with the key, the
+       lowest matching index is kept and registered, and STASH_READ reads
+       its entry. STASH_WRITE writes the stash at the end of S1
    * - S2
-     - Compare the four way entries and the stash entries with the key,
-       keep the first match in priority order, build the command result.
-       STASH_WRITE writes the stash at the end of S2
+     - Compare the four way entries with the key, keep the first match in
+       priority order or else the stash match, build the command result
    * - S3
      - ``table_rmw_token_s3`` holds the token, ``hit``, ``sub_id`` and
        ``table_result``
@@ -86,12 +95,11 @@ Ordering
 Every token reads and writes each store at a fixed stage, and at most one
 token is in each stage, so the table behaves as if each token acted alone at
 its S0. The way SRAMs are read and written at the end of S0. The stash is
-compared and read in S2 and written at the end of S2. A frame whose S0
+compared and read in S1 and written at the end of S1. A frame whose S0
 follows a write by one cycle therefore reads the new entry, and a frame one
 cycle ahead of it reads the old one. Note that the stash write can only sit
-at the end of S1 or S2. At the end of S0 the frame ahead of the write would
-already see it in its S2, and at the end of S3 the frame behind would still
-miss it.
+at the end of S0 or S1. At the end of S2 the frame behind the write would
+still miss it, and one stage earlier than S0 does not exist.
 
 Command results
 ~~~~~~~~~~~~~~~
@@ -138,12 +146,25 @@ STASH_READ to a higher index writes nothing and reads 0.
 Timing
 ------
 
-The longest S0 path runs from the slot counter through the slot decode and
-the token multiplexer, then through the CRC of a LOOKUP key (an XOR tree of
-about six levels) and the address multiplexer into the SRAM address pins.
-The S2 path compares 76-bit keys for twelve candidates and selects the
-winner from registered SRAM data and stash flops. Neither path contains an
-SRAM output.
+No logic follows an SRAM output in its own cycle. The S0 paths run from the
+one-hot slot register and the parser and command flops through the token
+multiplexer into the SRAM address and enable pins, and for a LOOKUP through
+the key hash. The hash is evaluated as nine parity trees over fixed key
+masks (about seven XOR levels), because the CRC written as a loop
+synthesizes to a chain of about 40 XOR gates. The S1 path compares eight
+stash keys and encodes the lowest match. The S2 path compares four way keys
+and selects the winning ``sub_id``. The winning entry is not multiplexed,
+because its key is the lookup key.
+
+The S0 to S1 register is loaded in every cycle. An enable would put the
+token valid, which depends on the slot and pending flags, in front of a
+fanout tree of about 480 flops. The later stage registers load only when
+their stage holds a token.
+
+Synthesized alone with Yosys at the slow corner and placed roughly with
+OpenROAD (global placement, buffering and sizing, ideal clock), the two
+units meet 12.5 ns with about 1.4 ns of setup slack, most of the path delay
+being fanout buffering.
 
 Verification
 ------------
