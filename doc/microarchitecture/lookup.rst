@@ -97,9 +97,9 @@ token is in each stage, so the table behaves as if each token acted alone at
 its S0. The way SRAMs are read and written at the end of S0. The stash is
 compared and read in S1 and written at the end of S1. A frame whose S0
 follows a write by one cycle therefore reads the new entry, and a frame one
-cycle ahead of it reads the old one. Note that the stash write can only sit
-at the end of S0 or S1. At the end of S2 the frame behind the write would
-still miss it, and one stage earlier than S0 does not exist.
+cycle ahead of it reads the old one. Note that the stash write must stay at
+the end of S0 or S1, because at the end of S2 the frame behind the write
+would still miss it.
 
 Command results
 ~~~~~~~~~~~~~~~
