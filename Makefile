@@ -28,7 +28,7 @@ PNR_STAGE ?= finish
 export TMPDIR := /tmp
 export TERM := xterm
 
-.PHONY: all lint lint-verilator lint-slang format-check test elab mutants mutant-units model formal coverage synth pnr clean
+.PHONY: all sw-check lint lint-verilator lint-slang format-check test elab mutants mutant-units model formal coverage synth pnr clean
 
 all: lint elab test
 
@@ -71,8 +71,14 @@ format-check:
 	echo "lint: $$(echo $$files | wc -w) files checked for format"; \
 	exit $$bad
 
-test:
+test: sw-check
 	$(PYTHON) dv/run_tests.py
+
+# Check the C register header against the specification's hash examples
+sw-check:
+	@mkdir -p build/sw
+	cc -O2 -Wall -Werror -o build/sw/dmp_regs_check sw/dmp_regs_check.c
+	build/sw/dmp_regs_check
 
 elab:
 	@mkdir -p build/elab
