@@ -387,7 +387,7 @@ the wrap skips 0.
      - INITIAL
      - st_num, sq_num, state_valid
      - yes
-   * - stNum distance 1
+   * - stNum ahead by exactly 1
      - NEW_EVENT
      - st_num, sq_num
      - yes
@@ -395,11 +395,11 @@ the wrap skips 0.
      - MISSED
      - st_num, sq_num
      - yes
-   * - same stNum, sqNum ahead
+   * - same stNum (distance 0), sqNum ahead
      - RETRANSMISSION
      - sq_num
      - yes
-   * - same stNum, same sqNum
+   * - same stNum, same sqNum (both distance 0)
      - DUPLICATE
      - none
      - no
@@ -450,13 +450,21 @@ S5 cycle s. The flag it sees includes a sweeper ALARM raised in cycle s.
    flag stays clear.
 3. Otherwise nothing is written to the queue.
 
-In every case the subscription is then rearmed with its new deadline.
+In every case the subscription is then rearmed with its new deadline, even
+when that deadline is earlier than the stored one. A frame processed later in
+slot order but with an earlier T can therefore lower the stored deadline by
+one unit, which the late margin and the grace absorb.
 Because a sweeper ALARM raised in cycle s is seen by the frame at S5 in cycle
 s, such a frame is classified INITIAL. Records
 of a frame are written only when the config's sup_enable is set.
 
 Tokens that write supervision state are refreshing frames, state resets and
 config writes with the clear option.
+
+The classification assumes that the network never delivers a frame later
+than its TAL plus the grace after it was sent. An older frame that arrives
+after its stream lapsed is accepted as INITIAL, and the state moves back to
+it.
 
 The block neither detects nor corrects steps of the time of day. A step
 moves every pending deadline by the same amount in real time, and a forward
