@@ -28,6 +28,8 @@ export HOLD_SLACK_MARGIN = 0.2
 DMP_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 DMP_MACROS = \
   RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_512x32_c2_bm_bist \
+  RM_IHPSG13_1P_512x16_c2_bm_bist \
   RM_IHPSG13_1P_1024x64_c2_bm_bist \
   RM_IHPSG13_1P_1024x32_c2_bm_bist \
   RM_IHPSG13_1P_1024x16_c2_bm_bist \
