@@ -1,0 +1,202 @@
+// Supervision checker
+
+module dmp_supervision_checker
+  import dmp_pkg::*;
+#(
+    parameter int unsigned SUBSCRIPTIONS   = NUM_SUBS,
+    parameter int unsigned DEADLINE_ADDR_W = 10
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    init_sup_ready,
+    input logic            [            TOD_W-1:0] tod_ns,
+    input logic                                    sup_rmw_flag_s5,
+    input logic                                    rmw_sup_update_valid_s5,
+    input dmp_sup_update_t                         rmw_sup_update_s5,
+    input logic            [RECORDS_PER_CYCLE-1:0] sup_queue_valid,
+    input dmp_record_t     [RECORDS_PER_CYCLE-1:0] sup_queue_record,
+    input logic            [    SUBSCRIPTIONS-1:0] alarm_flag_q,
+    input logic                                    lookup_valid_s5,
+    input logic            [            SUB_W-1:0] lookup_sub_id_s5,
+    input logic            [            SUB_W-1:0] sweep_index_q,
+    input logic            [            SUB_W-1:0] sweep_index_sw2,
+    input logic                                    sweep_raise_sw2,
+    input logic                                    sweep_cancel_sw2,
+    input logic                                    deadline_write_enable,
+    input logic            [  DEADLINE_ADDR_W-1:0] deadline_write_address
+);
+
+  logic [SUBSCRIPTIONS-1:0] expected_flag_q;
+  logic                     expected_flag_s5;
+  logic                     ready_q;
+  logic [        SUB_W-1:0] sweep_previous_q;
+  logic [        SUB_W-1:0] sweep_next_index;
+  logic                     sweep_steps;
+  logic [              1:0] collision_q;
+  logic [        SUB_W-1:0] collision_index_q  [2];
+  logic                     collision_decided;
+  logic                     records_share_time;
+  logic                     records_in_place;
+  logic                     frame_alarm_paired;
+
+  // Keep the flags as the S5 decisions define them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_flag_q <= '0;
+    end else begin
+      for (int sub = 0; sub < SUBSCRIPTIONS; sub++) begin
+        if (rmw_sup_update_valid_s5 && rmw_sup_update_s5.flag_clear
+            && (rmw_sup_update_s5.sub_id == SUB_W'(sub))) begin
+          expected_flag_q[sub] <= 1'b0;
+        end else if (sweep_raise_sw2 && (sweep_index_sw2 == SUB_W'(sub))) begin
+          expected_flag_q[sub] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign expected_flag_s5 = expected_flag_q[lookup_sub_id_s5]
+      || (sweep_raise_sw2 && (sweep_index_sw2 == lookup_sub_id_s5));
+
+  // Track reads that met a write of the same word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      sweep_previous_q <= '0;
+      collision_q <= '0;
+      collision_index_q[0] <= '0;
+      collision_index_q[1] <= '0;
+    end else begin
+      ready_q <= init_sup_ready;
+      sweep_previous_q <= sweep_index_q;
+      collision_q[0] <= init_sup_ready && deadline_write_enable
+          && (deadline_write_address == DEADLINE_ADDR_W'(sweep_index_q));
+      collision_q[1] <= collision_q[0];
+      collision_index_q[0] <= sweep_index_q;
+      collision_index_q[1] <= collision_index_q[0];
+    end
+  end
+
+  assign sweep_next_index = (sweep_previous_q == SUB_W'(SUBSCRIPTIONS - 1)) ? '0
+      : sweep_previous_q + 1'b1;
+  assign sweep_steps = ready_q ? (sweep_index_q == sweep_next_index) : (sweep_index_q == '0);
+  assign collision_decided = !collision_q[1] || (collision_index_q[1] != sweep_index_sw2)
+      || sweep_cancel_sw2;
+  assign records_share_time = (!sup_queue_valid[0] || !sup_queue_valid[1]
+      || sup_queue_record[0].timestamp == sup_queue_record[1].timestamp)
+      && (!sup_queue_valid[1] || !sup_queue_valid[2]
+      || sup_queue_record[1].timestamp == sup_queue_record[2].timestamp)
+      && (!sup_queue_valid[0] || !sup_queue_valid[2]
+      || sup_queue_record[0].timestamp == sup_queue_record[2].timestamp);
+  assign records_in_place = (!sup_queue_valid[RECORD_SWEEPER_ALARM]
+      || (sup_queue_record[RECORD_SWEEPER_ALARM].record_type == RECORD_ALARM
+      && sup_queue_record[RECORD_SWEEPER_ALARM].source == SOURCE_SWEEPER))
+      && (!sup_queue_valid[RECORD_TOKEN_ALARM]
+      || (sup_queue_record[RECORD_TOKEN_ALARM].record_type == RECORD_ALARM
+      && sup_queue_record[RECORD_TOKEN_ALARM].source == SOURCE_FRAME))
+      && (!sup_queue_valid[RECORD_TOKEN_CLEAR]
+      || (sup_queue_record[RECORD_TOKEN_CLEAR].record_type == RECORD_CLEAR
+      && sup_queue_record[RECORD_TOKEN_CLEAR].source == SOURCE_FRAME));
+  assign frame_alarm_paired = !rmw_sup_update_valid_s5 || !rmw_sup_update_s5.record_alarm
+      || (rmw_sup_update_s5.record_clear && !rmw_sup_update_s5.flag_clear);
+
+`ifdef FORMAL
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (!sweep_raise_sw2 || !alarm_flag_q[sweep_index_sw2]);
+      assert (!lookup_valid_s5 || (sup_rmw_flag_s5 == expected_flag_s5));
+      assert (sweep_steps);
+      assert (collision_decided);
+      assert (records_share_time);
+      assert (records_in_place);
+      assume (frame_alarm_paired);
+    end
+  end
+
+`else
+
+  no_alarm_while_flag_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_raise_sw2 |-> !alarm_flag_q[sweep_index_sw2]);
+
+  flag_seen_at_s5 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid_s5 |-> sup_rmw_flag_s5 == expected_flag_s5);
+
+  sweeper_never_stalls :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_steps);
+
+  corrupted_read_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n) collision_decided);
+
+  records_of_a_cycle_share_time :
+  assert property (@(posedge clk) disable iff (!rst_n) records_share_time);
+
+  records_in_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) records_in_place);
+
+  frame_alarm_with_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_alarm_paired);
+
+  // Check that queue timestamps never fall while the time of day does not
+  logic [TOD_W-1:0] last_record_time;
+  logic [TOD_W-1:0] last_tod;
+  logic             time_stepped_back;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_record_time  <= '0;
+      last_tod          <= '0;
+      time_stepped_back <= 1'b1;
+    end else begin
+      last_tod <= tod_ns;
+      if (tod_ns < last_tod) begin
+        time_stepped_back <= 1'b1;
+      end
+      if (sup_queue_valid != '0) begin
+        for (int position = 0; position < RECORDS_PER_CYCLE; position++) begin
+          if (sup_queue_valid[position]) begin
+            timestamps_never_decrease :
+            assert (time_stepped_back || sup_queue_record[position].timestamp >= last_record_time)
+            else
+              $error(
+                  "record timestamp %0d is below the previous %0d",
+                  sup_queue_record[position].timestamp,
+                  last_record_time
+              );
+            last_record_time <= sup_queue_record[position].timestamp;
+          end
+        end
+        time_stepped_back <= tod_ns < last_tod;
+      end
+    end
+  end
+
+`endif
+
+endmodule
+
+bind dmp_supervision dmp_supervision_checker #(
+    .SUBSCRIPTIONS  (SUBSCRIPTIONS),
+    .DEADLINE_ADDR_W(DEADLINE_ADDR_W)
+) u_supervision_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .init_sup_ready         (init_sup_ready),
+    .tod_ns                 (tod_ns),
+    .sup_rmw_flag_s5        (sup_rmw_flag_s5),
+    .rmw_sup_update_valid_s5(rmw_sup_update_valid_s5),
+    .rmw_sup_update_s5      (rmw_sup_update_s5),
+    .sup_queue_valid        (sup_queue_valid),
+    .sup_queue_record       (sup_queue_record),
+    .alarm_flag_q           (alarm_flag_q),
+    .lookup_valid_s5        (lookup_valid_s5),
+    .lookup_sub_id_s5       (lookup_sub_id_s5),
+    .sweep_index_q          (sweep_index_q),
+    .sweep_index_sw2        (sweep_index_sw2),
+    .sweep_raise_sw2        (sweep_raise_sw2),
+    .sweep_cancel_sw2       (sweep_cancel_sw2),
+    .deadline_write_enable  (deadline_write_enable),
+    .deadline_write_address (deadline_write_address)
+);
