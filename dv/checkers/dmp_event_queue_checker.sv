@@ -79,35 +79,45 @@ module dmp_event_queue_checker
 
 `else
 
+  // Hold the checks until the first reset, because flops start random in simulation
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+
   level_within_capacity :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       queue_regs_level <= QUEUE_LEVEL_W'(QUEUE_RECORDS) && queue_held_q <= HELD_W'(QUEUE_RECORDS));
 
   staging_never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_fits);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stage_fits);
 
   staging_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_count_q <= STAGE_COUNT_W'(STAGE_BOUND));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stage_count_q <= STAGE_COUNT_W'(STAGE_BOUND));
 
   head_valid_matches_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       queue_regs_head_valid == (queue_regs_level != '0));
 
   head_slot_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_regs_head_valid |-> head_loaded);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_regs_head_valid |-> head_loaded);
 
   bank_single_access :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (bank_write & bank_read) == '0);
 
   level_counts_after_two_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) held_matches_level);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_matches_level);
 
   arrival_accepted_or_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (arrival_accept | arrival_drop) == sup_queue_valid && (arrival_accept & arrival_drop) == '0);
 
   drop_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       arrival_drop[0] |-> queue_held_q == HELD_W'(QUEUE_RECORDS));
 
   // Follow accepted records in arrival order and compare the head
@@ -118,7 +128,7 @@ module dmp_event_queue_checker
     if (!rst_n) begin
       expected_records.delete();
       expected_drop_count <= '0;
-    end else begin
+    end else if (reset_seen) begin
       if (queue_regs_head_valid) begin
         head_in_arrival_order :
         assert (expected_records.size() != 0 && queue_regs_head == expected_records[0])

@@ -116,28 +116,38 @@ module dmp_supervision_checker
 
 `else
 
+  // Hold the checks until the first reset, because flops start random in simulation
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+
   no_alarm_while_flag_set :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sweep_raise_sw2 |-> !alarm_flag_q[sweep_index_sw2]);
 
   flag_seen_at_s5 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lookup_valid_s5 |-> sup_rmw_flag_s5 == expected_flag_s5);
 
   sweeper_never_stalls :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_steps);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sweep_steps);
 
   corrupted_read_cancelled :
-  assert property (@(posedge clk) disable iff (!rst_n) collision_decided);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) collision_decided);
 
   records_of_a_cycle_share_time :
-  assert property (@(posedge clk) disable iff (!rst_n) records_share_time);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) records_share_time);
 
   records_in_queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n) records_in_place);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) records_in_place);
 
   frame_alarm_with_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_alarm_paired);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frame_alarm_paired);
 
   // Check that queue timestamps never fall while the time of day does not
   logic [TOD_W-1:0] last_record_time;
@@ -149,7 +159,7 @@ module dmp_supervision_checker
       last_record_time  <= '0;
       last_tod          <= '0;
       time_stepped_back <= 1'b1;
-    end else begin
+    end else if (reset_seen) begin
       last_tod <= tod_ns;
       if (tod_ns < last_tod) begin
         time_stepped_back <= 1'b1;
