@@ -5,11 +5,11 @@ module dmp_rmw_tb;
   import dmp_rmw_reference_pkg::*;
 
   localparam int unsigned SUBSCRIPTIONS = NUM_SUBS;
-  localparam int unsigned RESULT_STAGE_FIRST = 5;
-  localparam int unsigned RESULT_STAGE_LAST = 9;
-  localparam int unsigned S3_DELAY = 3;
-  localparam int unsigned S5_DELAY = 5;
-  localparam int unsigned S9_DELAY = 9;
+  localparam longint RESULT_STAGE_FIRST = 5;
+  localparam longint RESULT_STAGE_LAST = 9;
+  localparam longint S3_DELAY = 3;
+  localparam longint S5_DELAY = 5;
+  localparam longint S9_DELAY = 9;
   localparam int unsigned DRAIN_CYCLES = 14;
   localparam int unsigned ERROR_PRINT_LIMIT = 20;
   localparam longint unsigned HALF_UNITS_NS = 64'h0020_0000_0000_0000;
@@ -140,7 +140,7 @@ module dmp_rmw_tb;
   endfunction
 
   function automatic int unsigned slot_of(longint at_cycle);
-    return int'((at_cycle - ready_cycle) % SLOT_PERIOD);
+    return int'((at_cycle - ready_cycle) % longint'(SLOT_PERIOD));
   endfunction
 
   function automatic bit [31:0] next_count(bit [31:0] value);
@@ -164,7 +164,7 @@ module dmp_rmw_tb;
     item.token.valid = 1'b1;
     item.token.desc.goose_ok = 1'b1;
     item.token.desc.parse_reason = REASON_INITIAL;
-    item.token.desc.key = {$urandom, $urandom, $urandom};
+    item.token.desc.key = KEY_W'({$urandom, $urandom, $urandom});
     item.token.desc.hash0 = BUCKET_W'($urandom);
     item.token.desc.hash1 = BUCKET_W'($urandom);
     item.token.desc.st_num = st_num;
@@ -190,7 +190,7 @@ module dmp_rmw_tb;
     item.token.cmd.bucket = BUCKET_W'($urandom);
     item.hit = 1'($urandom);
     item.sub_id = SUB_W'($urandom);
-    item.table_result = {$urandom, $urandom, $urandom, $urandom};
+    item.table_result = $bits(dmp_table_result_t)'({$urandom, $urandom, $urandom, $urandom});
     return item;
   endfunction
 
@@ -371,9 +371,51 @@ module dmp_rmw_tb;
     wait_cycles = $urandom_range(8);
     item.token.slot_wait = SLOT_W'(wait_cycles);
     if (stamp) begin
-      item.token.desc.timestamp = tod_now - 64'((PARSE_CYCLES + wait_cycles) * 12)
+      item.token.desc.timestamp = tod_now - 64'(longint'(PARSE_CYCLES + wait_cycles) * 12)
           - 64'($urandom_range(11));
     end
+  endfunction
+
+  // Readable forms of the compared words
+  function automatic string show_result(dmp_frame_result_t result);
+    return $sformatf(
+        "port %0d wait %0d reason %s hit %0b sub %0d T %h",
+        result.port,
+        result.slot_wait,
+        result.reason.name(),
+        result.hit,
+        result.sub_id,
+        result.timestamp
+    );
+  endfunction
+
+  function automatic string show_update(dmp_sup_update_t update);
+    return $sformatf(
+        "write %0b enable %0b armed %0b deadline %h flag_clear %0b alarm %0b clear %0b sub %0d",
+        update.write_deadline,
+        update.deadline_word.sup_enable,
+        update.deadline_word.armed,
+        update.deadline_word.deadline,
+        update.flag_clear,
+        update.record_alarm,
+        update.record_clear,
+        update.sub_id
+    );
+  endfunction
+
+  function automatic string show_host(dmp_host_result_t result);
+    return $sformatf(
+        "%s st %h sq %h valid %0b armed %0b deadline %h flag %0b config %h table %h",
+        result.opcode.name(),
+        result.state.st_num,
+        result.state.sq_num,
+        result.state.state_valid,
+        result.state.armed,
+        result.state.deadline,
+        result.alarm_flag,
+        result.config_word,
+        result.table_result
+    );
   endfunction
 
   // Compare the outputs of one cycle with the reference
@@ -433,7 +475,15 @@ module dmp_rmw_tb;
           || (expect_item.update.flag_clear && rmw_sup_update_s5.flag_clear !== 1'b1)
           || (!expect_item.update_disarm
               && rmw_sup_update_s5.deadline_word !== expect_item.update.deadline_word)) begin
-        fail($sformatf("update %p, expected %p (S0 %0d)", rmw_sup_update_s5, expect_item.update, s0
+        fail($sformatf(
+             "update %s, expected %s (S0 %0d)",
+             show_update(
+                 rmw_sup_update_s5
+             ),
+             show_update(
+                 expect_item.update
+             ),
+             s0
              ));
       end
     end
@@ -450,9 +500,13 @@ module dmp_rmw_tb;
         fail($sformatf("missing verdict result of S0 %0d", cycle - S9_DELAY));
       end else if (rmw_verdict_result_s9 !== verdict_expect[cycle]) begin
         fail($sformatf(
-             "verdict result %p, expected %p (S0 %0d)",
-             rmw_verdict_result_s9,
-             verdict_expect[cycle],
+             "verdict result %s, expected %s (S0 %0d)",
+             show_result(
+                 rmw_verdict_result_s9
+             ),
+             show_result(
+                 verdict_expect[cycle]
+             ),
              cycle - S9_DELAY
              ));
       end
@@ -480,9 +534,13 @@ module dmp_rmw_tb;
         end
         if (rmw_regs_result !== host_item.result) begin
           fail($sformatf(
-               "host result %p, expected %p (S0 %0d)",
-               rmw_regs_result,
-               host_item.result,
+               "host result %s, expected %s (S0 %0d)",
+               show_host(
+                   rmw_regs_result
+               ),
+               show_host(
+                   host_item.result
+               ),
                host_item.s0
                ));
         end
@@ -541,6 +599,7 @@ module dmp_rmw_tb;
     sweep_valid_next = 1'b0;
     lookup_valid_prev = 1'b0;
     ready_cycle = -1;
+    next_token_s3 = idle_token();
   endfunction
 
   // Per-cycle testbench work, sampled mid-cycle
@@ -767,6 +826,20 @@ module dmp_rmw_tb;
           push_token((slot + 2) % HOST_SLOT, frame_token(sub, 32'd1, 32'd0));
         end
       end
+      wait_idle();
+    end
+
+    // A received value next to the wrap is the same value
+    for (int run = 0; run < 4; run++) begin
+      sub = pick_sub();
+      load_state(sub, 32'hFFFF_FFFF, 32'd5);
+      push_after(run + 1, $urandom_range(7), frame_token(sub, 32'd0, 32'd6));
+      push_token(HOST_SLOT, host_token(CMD_STATE_READ, sub));
+      push_token(0, frame_token(sub, 32'hFFFF_FFFF, 32'd7));
+      push_token(1, frame_token(sub, 32'hFFFF_FFFF, 32'd0));
+      load_state(sub, 32'd9, 32'hFFFF_FFFF);
+      push_after(run + 1, $urandom_range(7), frame_token(sub, 32'd9, 32'd0));
+      push_token(HOST_SLOT, host_token(CMD_STATE_READ, sub));
       wait_idle();
     end
 
