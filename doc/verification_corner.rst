@@ -123,11 +123,14 @@ while every deadline is still more than 20 us away.
 Captures and the tshark check
 -----------------------------
 
-Every frame a corner test sends is written to ``build/pcap/<test>.pcap``, a
-classic pcap file with link type Ethernet, stamped with the time of day of the
-frame's tlast cycle. At the end of the test the capture is decoded with::
+Every frame a corner test sends is written to
+``build/pcap/<test>.seed<n>.pcap``, a classic pcap file with link type
+Ethernet, stamped with the time of day of the frame's tlast cycle. A test run
+with ``+CASES=<group>`` gets ``<test>.<group>.seed<n>.pcap``, so that runs of one
+test in parallel never share a capture. At the end of the test the capture is
+decoded with::
 
-    tshark -n -r build/pcap/<test>.pcap -T fields -E occurrence=f \
+    tshark -n -r build/pcap/<test>.seed<n>.pcap -T fields -E occurrence=f \
       -e frame.number -e goose.appid -e goose.length \
       -e goose.timeAllowedtoLive -e goose.stNum -e goose.sqNum -e goose.confRev
 
@@ -234,6 +237,69 @@ Test plan
        armed stream across a forward step past the half range and a backward
        step. Every stream here omits simulation and ndsCom
      - None
+   * - ``corner_model_cases``
+     - The cases that model checking asks of a top-level test, listed
+       below. ``+CASES=forwarding``, ``sweeper`` or ``counters`` runs one
+       group
+     - None
+   * - ``corner_stash_order``
+     - STASH_WRITE making a key valid and then invalid, only in the stash, at
+       stash indices 3 and 7, with one frame of the key at S0 one slot before
+       the command (port 7) and one at S0 one slot after it (port 0)
+     - None
+   * - ``corner_registers``
+     - Reset value of every register during initialization and after
+       ``ready``, a reset returning written registers, ``pslverr`` on command
+       registers before ``ready``, each byte strobe on every RW register,
+       ``CMD`` merged from its strobes, illegal opcodes as written and as
+       merged, every ``CMD_*`` write while busy, W1C with and without
+       strobes, RO status bits and RO registers ignoring writes, every
+       unlisted and misaligned offset, tap-rule overruns on two ports
+       (counted against the previous accepted frame), and COUNT_CLEAR
+     - None
+
+Model-checking cases
+--------------------
+
+Every case that the model-checking document lists for a directed top-level
+test is covered here. Frames are placed by their S0 cycle, with the slot and
+sweeper arithmetic of the specification, and each verdict is checked both in
+the model and at the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Test
+   * - ``forward_s6_s7``, ``forward_s6``, forwarding
+     - ``corner_model_cases`` (forwarding): S0 1 to 4 cycles apart on two
+       ports, within the slot run and across the host slot, as two events,
+       an event then a retransmission, and a stale frame then an event
+   * - ``cancel_s6_s7``, ``cancel_s6``, cancel window
+     - State reset at offsets -1 to 4: ``corner_review``. Refresh at offsets
+       -2 to 5: ``corner_review``. Config write with the clear option at
+       offsets 0 to 4: ``corner_model_cases`` (sweeper)
+   * - ``sweep_alarm_unseen``, ``sweeper_flag_wins``
+     - ``corner_model_cases`` (sweeper): records in order with one
+       timestamp, INITIAL, and the flags read back as valid and armed
+   * - ``late_margin_zero``
+     - ``corner_model_cases`` (counters): the third frame at the lowered
+       deadline is on time, and at one unit past it is late
+   * - ``same_by_equality``, counter wrap
+     - sqNum 0 after 0xFFFFFFFF, stNum 0xFFFFFFFF then 1 and sqNum
+       0xFFFFFFFF then 1: ``corner_rollover``. stNum 0 after 0xFFFFFFFF,
+       which keeps the stored stNum, and stNum 0xFFFFFFFE then 1:
+       ``corner_model_cases`` (counters)
+   * - ``slow_channel``
+     - ``corner_model_cases`` (counters), with the state read back
+   * - Restart
+     - ``corner_model_cases`` (counters) with the frames placed around the
+       sweeper visit, and ``corner_review`` with a publisher model
+   * - Failed checks
+     - ``corner_model_cases`` (sweeper): simulation, confRev and ndsCom
+       failures, the last ones at S5 one to three cycles before the sweeper
+       decision
 
 Interpretations
 ---------------
@@ -255,5 +321,6 @@ explicit. Each one is a question for the specification, not a tolerance.
 * A header Length of 9 or 10, which leaves no room for the goosePdu length,
   gives BAD_LENGTH.
 * A write to ``CMD`` starts a command whatever its strobes, with the opcode
-  and CLEAR_STATE merged from the strobed bytes. The tests only write ``CMD``
-  with the opcode byte strobed.
+  and CLEAR_STATE merged from the strobed bytes. The opcode check for
+  ``pslverr`` applies to the merged opcode.
+* ``CTRL`` and ``QUEUE_POP`` are write-only and read 0, their reset value.

@@ -21,6 +21,12 @@ class corner_timestamps extends dmp_corner_test;
     return counters(streams[i], st_nums[i], sq_nums[i], tal);
   endfunction
 
+  // A frame that always refreshes: the next sqNum of the stream
+  function dmp_ied_frame advance(int i, bit [31:0] tal);
+    sq_nums[i] = dmp_ied_publisher::next_count(sq_nums[i]);
+    return counters(streams[i], st_nums[i], sq_nums[i], tal);
+  endfunction
+
   // Random traffic with TAL values that lapse within the run
   task traffic(int frames);
     int i;
@@ -48,11 +54,11 @@ class corner_timestamps extends dmp_corner_test;
 
     // Refresh both streams with TAL 0 after their last sweeper visits
     env.wait_until(c - 700);
-    send_frame((port + 1) % NUM_PORTS, next_frame(x, 32'd0));
-    send_frame((port + 2) % NUM_PORTS, next_frame(y, 32'd0));
+    send_frame((port + 1) % NUM_PORTS, advance(x, 32'd0));
+    send_frame((port + 2) % NUM_PORTS, advance(y, 32'd0));
 
     // The late frame of y reaches S5 in the cycle the sweeper raises x
-    job = send_at(port, next_frame(y, 32'd0).serialize(), c - S0_TO_S5 - TLAST_TO_S0);
+    job = send_at(port, advance(y, 32'd0).serialize(), c - S0_TO_S5 - TLAST_TO_S0);
     check_tlast(job, c - S0_TO_S5 - TLAST_TO_S0);
     env.wait_until(c + 1);
     triple_cycles.push_back(c);

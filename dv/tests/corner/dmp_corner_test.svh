@@ -1,5 +1,13 @@
 // Corner-case test base
 
+// A frame planned for a chosen tlast cycle, with the reason worked out by hand
+typedef struct {
+  int port;
+  longint t0;
+  int expected;
+  string text;
+} planned_frame_t;
+
 // A record as read from the queue head
 typedef struct {
   bit [31:0] info;
@@ -44,11 +52,24 @@ virtual class dmp_corner_test;
   int expectations_checked;
   dmp_tap_job last_job;
 
+  // Verdicts seen, by cycle and port
+  int reason_at[longint];
+
+  // Frames planned in chosen cycles, checked by check_plans
+  planned_frame_t plans[$];
+
   function new(dmp_env env, string name);
-    this.env = env;
-    this.vif = env.vif;
+    int seed = 1;
+    string cases;
+    this.env  = env;
+    this.vif  = env.vif;
     this.name = name;
-    pcap = new({"build/pcap/", name, ".pcap"});
+
+    // Name the capture after the seed and case group, so parallel runs of one test keep apart
+    void'($value$plusargs("verilator+seed+%d", seed));
+    if (!$value$plusargs("CASES=%s", cases)) cases = "";
+    if (cases != "") cases = {".", cases};
+    pcap = new({"build/pcap/", name, cases, $sformatf(".seed%0d.pcap", seed)});
     tshark = new();
     reader_interval = 16;
     foreach (port_last_tlast[p]) port_last_tlast[p] = -100;
@@ -102,6 +123,7 @@ virtual class dmp_corner_test;
         port_verdicts[p]++;
         last_reason[p] = int'(vif.verdict_reason[p]);
         last_sub[p] = int'(vif.verdict_sub_id[p]);
+        reason_at[vif.cycle*NUM_PORTS+p] = last_reason[p];
         if (vif.verdict_reason[p] < NUM_REASONS) verdicts_by_reason[vif.verdict_reason[p]]++;
         if (vif.verdict_hit[p] === 1'b1)
           verdicts_by_sub[int'(vif.verdict_sub_id[p])][int'(vif.verdict_reason[p])]++;
@@ -193,6 +215,29 @@ virtual class dmp_corner_test;
     return env.model.next_slot(t0 + TLAST_TO_S0, port) + S0_TO_S5;
   endfunction
 
+  // First sweeper decision for sub at or after earliest whose cycle minus offset has the slot
+  function longint visit_at_slot(int sub, longint earliest, int offset, int slot);
+    longint c = sweep_after(sub, earliest);
+    for (int k = 0; k < SLOT_PERIOD; k++) begin
+      if (slot_of(c - offset) == slot) return c;
+      c += NUM_SUBS;
+    end
+    error($sformatf("no sweeper decision for %0d has slot %0d at offset %0d", sub, slot, offset));
+    return c;
+  endfunction
+
+  // The same with any port slot at the offset
+  function longint visit_at_port_slot(int sub, longint earliest, int offset);
+    longint c = sweep_after(sub, earliest);
+    while (slot_of(c - offset) == HOST_SLOT) c += NUM_SUBS;
+    return c;
+  endfunction
+
+  // Whether the sweeper decides for sub anywhere in a range of cycles
+  function bit visit_within(int sub, longint first, longint last);
+    return sweep_after(sub, first) <= last;
+  endfunction
+
   // Frames on the taps
 
   // Queue a frame, spaced by the tap rule, and write it to the capture
@@ -229,6 +274,98 @@ virtual class dmp_corner_test;
     frames_sent++;
     return job;
   endfunction
+
+  // Planned frame with its tlast in a chosen cycle and the reason worked out by hand
+  function void plan_frame(int port, dmp_ied_frame frame, longint tlast, int expected, string text);
+    planned_frame_t plan;
+    void'(send_at(port, frame.serialize(), tlast, frame.ber_clean(), text));
+    plan.port = port;
+    plan.t0 = tlast;
+    plan.expected = expected;
+    plan.text = text;
+    plans.push_back(plan);
+  endfunction
+
+  // Planned frame whose S0 is the given cycle, which must be a slot of its port
+  function void plan_s0(dmp_ied_frame frame, longint s0, int expected, string text);
+    int port = slot_of(s0);
+    if (port == HOST_SLOT) begin
+      error($sformatf("%s: S0 %0d is the host slot", text, s0));
+      return;
+    end
+    plan_frame(port, frame, s0 - TLAST_TO_S0, expected, text);
+  endfunction
+
+  // Check every planned frame, in the model after its S5 and at the port in its verdict cycle
+  task check_plans();
+    planned_frame_t order[$];
+    longint last_verdict = 0;
+    int predicted;
+    planned_frame_t held;
+
+    // Sort by S5
+    order = plans;
+    plans.delete();
+    for (int i = 1; i < order.size(); i++) begin
+      for (int j = i; j > 0; j--) begin
+        if (frame_s5(order[j-1].port, order[j-1].t0) <= frame_s5(order[j].port, order[j].t0)) break;
+        held = order[j];
+        order[j] = order[j-1];
+        order[j-1] = held;
+      end
+    end
+    foreach (order[i]) begin
+      env.wait_until(frame_s5(order[i].port, order[i].t0) + 1);
+      predicted = model_reason(order[i].port, order[i].t0);
+      expectations_checked++;
+      note($sformatf(
+           "%s: port %0d S5 %0d, %s",
+           order[i].text,
+           order[i].port,
+           frame_s5(
+               order[i].port, order[i].t0
+           ),
+           reason_name(
+               predicted
+           )
+           ));
+      if (predicted != order[i].expected)
+        error($sformatf(
+              "%s: the model predicts %s, expected %s",
+              order[i].text,
+              reason_name(
+                  predicted
+              ),
+              reason_name(
+                  order[i].expected
+              )
+              ));
+      if (order[i].t0 + VERDICT_LATENCY > last_verdict)
+        last_verdict = order[i].t0 + VERDICT_LATENCY;
+    end
+    env.wait_until(last_verdict + 2);
+    foreach (order[i]) begin
+      longint index = (order[i].t0 + VERDICT_LATENCY) * NUM_PORTS + order[i].port;
+      if (!reason_at.exists(index))
+        error($sformatf(
+              "%s: no verdict on port %0d in cycle %0d",
+              order[i].text,
+              order[i].port,
+              order[i].t0 + VERDICT_LATENCY
+              ));
+      else if (reason_at[index] != order[i].expected)
+        error($sformatf(
+              "%s: verdict %s, expected %s",
+              order[i].text,
+              reason_name(
+                  reason_at[index]
+              ),
+              reason_name(
+                  order[i].expected
+              )
+              ));
+    end
+  endtask
 
   function void send_frame(int port, dmp_ied_frame frame);
     ied_octets_t octets = frame.serialize();
@@ -575,6 +712,56 @@ virtual class dmp_corner_test;
             expected
             ));
   endfunction
+
+  // Type and source of the records read for one subscription, in queue order
+  function string record_order(int sub);
+    string text = "";
+    foreach (records_read[i]) begin
+      if (records_read[i].info[9:0] != 10'(sub)) continue;
+      text = {
+        text,
+        text == "" ? "" : " ",
+        records_read[i].info[16] ? "CLEAR" : "ALARM",
+        records_read[i].info[17] ? "/frame" : "/sweeper"
+      };
+    end
+    return text == "" ? "none" : text;
+  endfunction
+
+  // STATE_READ with its results returned
+  task read_state(int sub, output bit [31:0] st_num, output bit [31:0] sq_num,
+                  output bit [2:0] flags, output bit [45:0] deadline);
+    bit [31:0] data;
+    env.host.claim();
+    env.host.write(REG_CMD_SUB_ID, 32'(sub));
+    env.host.run_command(OP_STATE_READ);
+    env.host.read(REG_RESULT_STNUM, st_num);
+    env.host.read(REG_RESULT_SQNUM, sq_num);
+    env.host.read(REG_RESULT_STATE_FLAGS, data);
+    flags = data[2:0];
+    env.host.read(REG_RESULT_DEADLINE_LO, data);
+    deadline[31:0] = data;
+    env.host.read(REG_RESULT_DEADLINE_HI, data);
+    deadline[45:32] = data[13:0];
+    env.host.release_command();
+  endtask
+
+  // Expect the state flags worked out from the specification
+  task expect_flags(int sub, bit [2:0] expected, string text);
+    bit [31:0] st_num;
+    bit [31:0] sq_num;
+    bit [ 2:0] flags;
+    bit [45:0] deadline;
+    read_state(sub, st_num, sq_num, flags, deadline);
+    if (flags != expected)
+      error($sformatf(
+            "%s: subscription %0d state flags %03b (alarm, armed, valid), expected %03b",
+            text,
+            sub,
+            flags,
+            expected
+            ));
+  endtask
 
   // Wait with the taps idle and every verdict given
   task quiesce(int extra = 0);

@@ -22,6 +22,9 @@ package dmp_corner_tests_pkg;
   `include "corner_publishers.svh"
   `include "corner_review.svh"
   `include "corner_queue_overflow.svh"
+  `include "corner_model_cases.svh"
+  `include "corner_stash_order.svh"
+  `include "corner_registers.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
@@ -71,6 +74,18 @@ package dmp_corner_tests_pkg;
       end
       "corner_review": begin
         corner_review test = new(env, name);
+        return test;
+      end
+      "corner_model_cases": begin
+        corner_model_cases test = new(env, name);
+        return test;
+      end
+      "corner_stash_order": begin
+        corner_stash_order test = new(env, name);
+        return test;
+      end
+      "corner_registers": begin
+        corner_registers test = new(env, name);
         return test;
       end
       default: return null;
