@@ -225,6 +225,9 @@ class dmp_env;
   task wait_verdicts();
     bit pending;
     wait_taps_idle();
+
+    // The monitor sees the last tlast after the drivers, so let it catch up first
+    wait_cycles(2);
     do begin
       pending = 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) pending |= model.port_pending[p].size() != 0;

@@ -40,7 +40,6 @@ package dmp_top_tests_pkg;
     // GOOSE frame of exactly 64 octets
     function octets_t goose64(key_t key, bit [31:0] st_num, bit [31:0] sq_num, bit [31:0] conf_rev);
       dmp_goose_frame frame = goose_frame(key, st_num, sq_num, conf_rev, 32'd100);
-      frame.vlan_tagged = 1'b0;
       frame.gocb_ref = "G";
       frame.dat_set = "D";
       frame.all_data_octets = 2;

@@ -82,7 +82,7 @@ class top_host_rewrite extends dmp_top_test;
     // Delete, then insert again
     env.host.remove(key);
     env.wait_cycles(100);
-    env.host.insert(key, SUB_B);
+    env.host.insert(key, SUB_A);
     env.host.lookup(key);
     $display("[%0d] entry deleted and inserted again", env.vif.cycle);
     env.wait_cycles(150);

@@ -32,6 +32,7 @@ class top_line_rate extends dmp_top_test;
   endtask
 
   task body();
+    bit [31:0] st[int];
     bit [31:0] sq[int];
     int checked;
     int frames_per_port = 120;
@@ -51,9 +52,16 @@ class top_line_rate extends dmp_top_test;
     env.scoreboard.latency_max = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int i = 0; i < frames_per_port; i++) begin
-        sub = (i % 3 == 0) ? (i / 3) % 32 : p * 4 + i % 4;
-        sq[sub] = sq.exists(sub) ? sq[sub] + 1 : 0;
-        octets = goose64(subscription_key(sub), 32'd1, sq[sub], 32'(sub + 100));
+        // Each port has its own subscriptions, with a new event every tenth frame
+        sub = p * 4 + i % 4;
+        if (!st.exists(sub)) begin
+          st[sub] = 1;
+          sq[sub] = 0;
+        end else if (i % 10 == 0) begin
+          st[sub]++;
+          sq[sub] = 0;
+        end else sq[sub]++;
+        octets = goose64(subscription_key(sub), st[sub], sq[sub], 32'(sub + 100));
         if (octets.size() != 64) dmp_report::error(env.vif.cycle, "frame is not 64 octets");
         void'(env.send(p, octets));
       end
