@@ -2,6 +2,7 @@
 --top-module tb_corner
 --timescale 1ps/1ps
 -f rtl/dmp.f
+-f dv/checkers/checkers.f
 +incdir+dv/tb
 +incdir+dv/tb/ied
 +incdir+dv/tb/pcap

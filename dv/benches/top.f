@@ -2,6 +2,7 @@
 --top-module tb_top
 --timescale 1ps/1ps
 -f rtl/dmp.f
+-f dv/checkers/checkers.f
 +incdir+dv/tb
 +incdir+dv/tests
 dv/model/dmp_ref_model.sv
