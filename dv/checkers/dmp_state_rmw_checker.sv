@@ -18,6 +18,11 @@ module dmp_state_rmw_checker
     input dmp_state_t                        state_view_s5,
     input logic                              state_write_s5,
     input dmp_state_t                        state_next_s5,
+    input logic              [ADDRESS_W-1:0] state_address_s3,
+    input logic                              state_write_s6,
+    input logic              [ADDRESS_W-1:0] state_address_s6,
+    input dmp_state_t                        state_next_s6,
+    input dmp_state_t                        state_array_s3,
     input logic                              rmw_sup_lookup_valid_s4,
     input logic              [    SUB_W-1:0] rmw_sup_lookup_sub_id_s4,
     input logic                              rmw_sup_update_valid_s5,
@@ -58,6 +63,13 @@ module dmp_state_rmw_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       token_valid_s5 && shadow_known_q[state_address_s5]
       |-> state_view_s5 == shadow_q[state_address_s5]);
+
+  // The array holds every entry except the one whose write is still in S6
+  a_array_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_known_q[state_address_s3]
+      |-> (state_write_s6 && state_address_s6 == state_address_s3) ?
+      state_next_s6 == shadow_q[state_address_s3] : state_array_s3 == shadow_q[state_address_s3]);
 
   // Tokens never meet the initialization pass
   a_no_token_in_init :
@@ -147,6 +159,11 @@ bind dmp_state_rmw dmp_state_rmw_checker #(
     .state_view_s5              (state_view_s5),
     .state_write_s5             (state_write_s5),
     .state_next_s5              (state_next_s5),
+    .state_address_s3           (state_address_s3),
+    .state_write_s6             (state_write_s6),
+    .state_address_s6           (state_address_s6),
+    .state_next_s6              (state_next_s6),
+    .state_array_s3             (u_state_ram.memory_array[state_address_s3]),
     .rmw_sup_lookup_valid_s4    (rmw_sup_lookup_valid_s4),
     .rmw_sup_lookup_sub_id_s4   (rmw_sup_lookup_sub_id_s4),
     .rmw_sup_update_valid_s5    (rmw_sup_update_valid_s5),
