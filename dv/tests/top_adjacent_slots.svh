@@ -39,6 +39,27 @@ class top_adjacent_slots extends dmp_top_test;
       dmp_report::error(env.vif.cycle, "two frames of one event both count as new");
   endtask
 
+  // A frame arms a zero TAL, then two frames straddle its deadline k cycles later with
+  // the later tlast in the earlier slot, reordered by up to eight cycles
+  task late_pair(int first_port, int distance, int k);
+    longint s0;
+    longint tlast_arm;
+    longint tlast_a;
+    key_t   late_key = subscription_key(SUB + 1);
+    env.wait_taps_idle();
+    tlast_arm = env.vif.cycle + 60;
+    void'(env.send_tlast_at(NUM_PORTS - 1, goose(late_key, st, ++sq, 32'd3, 32'd0), tlast_arm));
+    s0 = slot_cycle(first_port, tlast_arm + k);
+    tlast_a = s0 - TLAST_TO_S0;
+    void'(env.send_tlast_at(first_port, goose(late_key, st, sq + 2, 32'd3, 32'd0), tlast_a));
+    void'(env.send_tlast_at(
+        first_port + distance, goose(late_key, st, sq + 1, 32'd3, 32'd0), tlast_a + distance - 8
+    ));
+    sq += 2;
+    env.wait_verdicts();
+    cases++;
+  endtask
+
   task body();
     env.reset(10);
     env.wait_ready();
@@ -73,6 +94,15 @@ class top_adjacent_slots extends dmp_top_test;
       end
       env.check_state(SUB);
       $display("[%0d] slot distance %0d done, %0d pairs", env.vif.cycle, distance, cases);
+    end
+
+    // Deadline between the two timestamps of a reordered pair
+    env.add_subscription(subscription_key(SUB + 1), SUB + 1, 32'd3);
+    for (int distance = 1; distance <= 4; distance++) begin
+      for (int k = 10; k <= 60; k += 2) late_pair(distance - 1, distance, k);
+      env.check_state(SUB + 1);
+      $display("[%0d] reordered pairs around the deadline at slot distance %0d", env.vif.cycle,
+               distance);
     end
   endtask
 endclass

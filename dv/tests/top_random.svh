@@ -1,8 +1,8 @@
 // Random traffic mix over many subscriptions
 
 class top_random extends dmp_top_test;
-  localparam int SUBS = 160;
-  localparam int FRAMES = 2500;
+  localparam int SUBS = 320;
+  localparam int FRAMES = 12000;
 
   bit [31:0] st[SUBS];
   bit [31:0] sq[SUBS];
@@ -108,6 +108,7 @@ class top_random extends dmp_top_test;
 
   // Host activity during traffic
   task host_activity();
+    bit [31:0] data;
     int sub;
     while (!stop_host) begin
       sub = $urandom_range(0, SUBS - 1);
@@ -120,6 +121,13 @@ class top_random extends dmp_top_test;
           env.host.config_write(sub, conf_rev[sub], sim_mode[sub], 1'b1, 1'b1);
         end
         1: env.host.state_reset(sub);
+        5: begin
+          // Interrupt sources and their acknowledge
+          env.host.read(REG_INT_STATUS, data);
+          env.host.write(REG_INT_STATUS, 32'($urandom));
+          env.host.write(REG_QUEUE_THRESHOLD, 32'($urandom_range(0, 6)));
+          env.host.write(REG_QUEUE_AGE_LIMIT, 32'($urandom_range(0, 20_000)));
+        end
         2: env.host.lookup(subscription_key(sub));
         3: env.host.config_read(sub);
         default: env.check_state(sub);
@@ -140,7 +148,8 @@ class top_random extends dmp_top_test;
     env.wait_ready();
     env.reader.enabled = 1'b1;
 
-    // Random actions
+    // Random actions, every interrupt source enabled
+    env.host.write(REG_INT_ENABLE, 32'h1F);
     action = $urandom;
     env.host.write(REG_ACTION_0, action);
     env.host.write(REG_ACTION_1, 32'($urandom));
@@ -156,8 +165,8 @@ class top_random extends dmp_top_test;
       sim_mode[sub] = $urandom_range(0, 7) == 0;
       silent[sub] = $urandom_range(0, 9) == 0;
       env.host.config_write(sub, conf_rev[sub], sim_mode[sub], $urandom_range(0, 5) != 0, 1'b1);
-      if (sub % 40 == 7) begin
-        env.host.entry_write(env.host.stash_place(sub / 40), subscription_key(sub), 1'b1, sub);
+      if (sub % 64 == 7) begin
+        env.host.entry_write(env.host.stash_place(sub / 64), subscription_key(sub), 1'b1, sub);
         env.used_subs[sub] = 1'b1;
       end else begin
         env.host.insert(subscription_key(sub), sub);
@@ -178,7 +187,7 @@ class top_random extends dmp_top_test;
       end while (env.taps[port].jobs.size() > 1);
       job.start_cycle = env.vif.cycle + $urandom_range(0, 30);
       env.taps[port].queue_job(job);
-      if (i % 500 == 499) $display("[%0d] %0d frames queued", env.vif.cycle, i + 1);
+      if (i % 2000 == 1999) $display("[%0d] %0d frames queued", env.vif.cycle, i + 1);
       if ($urandom_range(0, 3) == 0) env.wait_cycles($urandom_range(1, 20));
     end
     env.wait_verdicts();
