@@ -157,6 +157,12 @@ class dmp_env;
   task start();
     if (model.self_test() != 0) dmp_report::error(0, "model self-test failed");
     idle_inputs();
+
+    // Drop rst_n 1 ps after time 0 so the asynchronous reset sees a real falling edge
+    // before the first clock edge, whatever the random power-up values
+    vif.rst_n = 1'b1;
+    #1;
+    vif.rst_n = 1'b0;
     fork
       drive_loop();
       monitor_loop();
