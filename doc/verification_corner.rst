@@ -276,6 +276,10 @@ the model and at the port.
      - ``corner_model_cases`` (forwarding): S0 1 to 4 cycles apart on two
        ports, within the slot run and across the host slot, as two events,
        an event then a retransmission, and a stale frame then an event
+   * - Host tokens in the pipeline model
+     - ``corner_model_cases`` (forwarding): a state reset, a config write
+       with the clear option and a confRev change at host slot h, with frames
+       at S0 h - 1 and h + 1 to h + 4
    * - ``cancel_s6_s7``, ``cancel_s6``, cancel window
      - State reset at offsets -1 to 4: ``corner_review``. Refresh at offsets
        -2 to 5: ``corner_review``. Config write with the clear option at

@@ -67,6 +67,55 @@ class corner_model_cases extends dmp_corner_test;
     note("forwarding at S0 distances 1 to 4 done");
   endtask
 
+  // A state reset or config write at host slot h, a frame at h - 1 and one at h + distance
+  task host_race(int sub, dmp_ied_frame stream, int kind, int distance, ref bit [31:0] conf_rev,
+                 ref bit [31:0] sq_num);
+    longint h;
+    dmp_ied_frame earlier;
+    dmp_ied_frame later;
+    bit [31:0] new_conf_rev = kind == 2 ? conf_rev ^ 32'h3 : conf_rev;
+    string names[3] = '{"state reset", "config write with the clear option", "confRev change"};
+    string text = $sformatf("%s, later frame %0d cycles after the command", names[kind], distance);
+    stall_reader();
+    settle();
+    h = env.model.next_slot(vif.cycle + 150, HOST_SLOT);
+    earlier = counters(stream, 32'd1, sq_num + 1, LONG_TAL);
+    earlier.conf_rev = conf_rev;
+    later = counters(stream, 32'd1, sq_num + 2, LONG_TAL);
+    later.conf_rev = conf_rev;
+    plan_s0(earlier, h - 1, REASON_RETRANSMISSION, {text, ", frame one slot before"});
+    plan_s0(later, h + distance, kind == 2 ? REASON_CONFREV : REASON_INITIAL, text);
+    env.host.claim();
+    env.host.write(REG_CMD_SUB_ID, 32'(sub));
+    env.host.write(REG_CMD_CONFREV, new_conf_rev);
+    env.host.write(REG_CMD_CONFIG_FLAGS, 32'h2);
+    command_at(kind == 0 ? OP_STATE_RESET : OP_CONFIG_WRITE, kind == 1, h + S0_TO_S5);
+    wait_command_done();
+    env.host.release_command();
+    check_plans();
+    sq_num += 2;
+    conf_rev = new_conf_rev;
+    reader_enabled = 1'b1;
+  endtask
+
+  // Host tokens against frames one slot ahead and one to four slots behind
+  task host_tokens();
+    int sub = 590;
+    dmp_ied_frame stream = make_stream(90);
+    bit [31:0] conf_rev = 32'd1;
+    bit [31:0] sq_num = 32'd1;
+    subscribe(stream, sub, conf_rev);
+    expect_verdict(0, counters(stream, 32'd1, sq_num, LONG_TAL).serialize(), REASON_INITIAL,
+                   "host token stream start");
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int distance = 1; distance <= 4; distance++)
+      host_race(sub, stream, kind, distance, conf_rev, sq_num);
+    end
+    drain_queue();
+    if (records_for(sub) != 0) error($sformatf("host tokens: %0d records", records_for(sub)));
+    note("host tokens against neighboring frames done");
+  endtask
+
   // A config write with the clear option at S5 offset cycles before the sweeper decides
   task config_clear_race(int offset);
     int sub = 520 + offset;
@@ -423,7 +472,10 @@ class corner_model_cases extends dmp_corner_test;
 
   task body();
     reader_enabled = 1'b1;
-    if (selected("forwarding")) forwarding();
+    if (selected("forwarding")) begin
+      forwarding();
+      host_tokens();
+    end
     if (selected("sweeper")) begin
       for (int offset = 0; offset <= 4; offset++) config_clear_race(offset);
       note("config writes with the clear option around the sweeper decision done");
