@@ -255,7 +255,9 @@ Test plan
        merged, every ``CMD_*`` write while busy, W1C with and without
        strobes, RO status bits and RO registers ignoring writes, every
        unlisted and misaligned offset, tap-rule overruns on two ports
-       (counted against the previous accepted frame), and COUNT_CLEAR
+       (counted against the previous accepted frame), result registers
+       reloaded by every command (LOOKUP misses of the two hash examples),
+       COUNT_CLEAR, and pops of a full and an empty queue
      - None
 
 Model-checking cases

@@ -386,6 +386,63 @@ class corner_registers extends dmp_corner_test;
     if (level != 1) error($sformatf("QUEUE_LEVEL %0d, expected 1", level));
   endtask
 
+  // Results of one command, with zeros for every field it does not produce
+  task expect_results(bit [31:0] expected[13], string text);
+    for (int i = 0; i < 13; i++)
+      read_expect(REG_RESULT_KEY_DA_LO + 12'(4 * i), expected[i], $sformatf(
+                  "%s, RESULT register 0x%03h", text, REG_RESULT_KEY_DA_LO + 12'(4 * i)));
+  endtask
+
+  // Every result register is reloaded when a command completes
+  task results();
+    bit [31:0] expected[13];
+    bit [31:0] data;
+    env.host.state_read(770);
+    read_value(REG_RESULT_STNUM, data);
+    if (data != 1) error($sformatf("RESULT_STNUM %0d after STATE_READ, expected 1", data));
+
+    // LOOKUP misses of the two hash examples of the specification
+    env.host.claim();
+    env.host.stage_key(make_key(48'h010C_CD01_0001, 12'd0, 16'h0001));
+    env.host.run_command(OP_LOOKUP);
+    env.host.release_command();
+    expected = '{default: 0};
+    expected[(REG_RESULT_HASH-REG_RESULT_KEY_DA_LO)/4] = 32'h0002_0161;
+    expect_results(expected, "LOOKUP miss of the first hash example");
+    env.host.claim();
+    env.host.stage_key(make_key(48'h010C_CD01_01FF, 12'd100, 16'h3FFF));
+    env.host.run_command(OP_LOOKUP);
+    env.host.release_command();
+    expected[(REG_RESULT_HASH-REG_RESULT_KEY_DA_LO)/4] = 32'h0053_01A5;
+    expect_results(expected, "LOOKUP miss of the second hash example");
+
+    // CONFIG_READ produces only the config words
+    env.host.config_read(761);
+    expected = '{default: 0};
+    expected[(REG_RESULT_CONFREV-REG_RESULT_KEY_DA_LO)/4] = 32'h1234_5678;
+    expected[(REG_RESULT_CONFIG_FLAGS-REG_RESULT_KEY_DA_LO)/4] = 32'h1;
+    expect_results(expected, "CONFIG_READ");
+
+    // A write produces nothing
+    env.host.entry_write(env.host.way_place(1, 5, 1), make_key(48'h010C_CD01_0005, 12'd0, 16'h5),
+                         1'b0, 5);
+    expected = '{default: 0};
+    expect_results(expected, "ENTRY_WRITE");
+    note("result registers checked");
+  endtask
+
+  // Pops act before the next access, and a pop of an empty queue is ignored
+  task pops();
+    read_expect(REG_QUEUE_LEVEL, 32'd1, "QUEUE_LEVEL before the pop");
+    write_expect(REG_QUEUE_POP, 32'h0, 4'h0, 1'b0, "QUEUE_POP with no strobe");
+    read_expect(REG_QUEUE_LEVEL, 32'd0, "QUEUE_LEVEL right after the pop");
+    read_expect(REG_QUEUE_HEAD_INFO, 32'd0, "QUEUE_HEAD_INFO of an empty queue");
+    write_expect(REG_QUEUE_POP, 32'h1, 4'hF, 1'b0, "QUEUE_POP of an empty queue");
+    read_expect(REG_QUEUE_LEVEL, 32'd0, "QUEUE_LEVEL after a pop of an empty queue");
+    read_expect(REG_QUEUE_DROP_COUNT, 32'd0, "QUEUE_DROP_COUNT after a pop of an empty queue");
+    note("pops checked");
+  endtask
+
   // Writes to every read-only register change nothing
   task read_only_writes();
     quiesce(30);
@@ -456,9 +513,11 @@ class corner_registers extends dmp_corner_test;
     write_one_to_clear();
     overrun();
     queue_record();
+    results();
     read_only_writes();
     unlisted_offsets();
     count_clear();
+    pops();
     reader_enabled = 1'b1;
     drain_queue();
     quiesce();
