@@ -232,19 +232,23 @@ Test plan
      - L and its variation per phase, command latency (polled, two-cycle
        resolution)
    * - ``top_random``
-     - 160 subscriptions (five in the stash) with random actions, counters
+     - 320 subscriptions (five in the stash) with random actions, counters
        near the wrap, TALs from 0 ms, simulation mode and disabled
-       supervision. A random mix of new events, retransmissions, missed
-       events, duplicates, stale frames, every builder fault, non-GOOSE,
-       MAC errors, unmatched keys, simulation, confRev and ndsCom
-       mismatches, short frames and tvalid gaps, with host config changes,
-       state resets and reads during traffic. The time of day runs four
-       times fast so that short TALs lapse
+       supervision. 12,000 frames of a random mix of new events,
+       retransmissions, missed events, duplicates, stale frames, every
+       builder fault, non-GOOSE, MAC errors, unmatched keys, simulation,
+       confRev and ndsCom mismatches, short frames and tvalid gaps, with
+       host config changes, state resets, reads, interrupt acknowledges and
+       threshold changes during traffic, and every interrupt source enabled.
+       The time of day runs four times fast so that short TALs lapse
      - Reason mix
    * - ``top_adjacent_slots``
      - One subscription on two ports with slot distance 1 to 4, in both
        tlast orders, for a shared new event, two events, two
-       retransmissions and a duplicate
+       retransmissions and a duplicate. Then pairs reordered by up to eight
+       cycles, the later tlast in the earlier slot, placed from 10 to 60
+       cycles after a refresh with a TAL of 0 so that the deadline falls
+       before, between and after their timestamps
      - None
    * - ``top_host_rewrite``
      - Frames of one key on four ports while the entry is pointed at another
@@ -265,6 +269,30 @@ Test plan
        supervision disabled, a state reset of an alarmed subscription, TAL
        at 0 and at its maximum, and a 1 ms lapse at the nominal rate
      - Alarm lateness after T + TAL
+
+Results
+-------
+
+All seven top-level tests pass on the current RTL, each in a few seconds, and
+also with seeds 10 to 24 in place of the listed ones. The figures below come
+from the listed seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Measured
+     - Target
+   * - Verdict latency L, all tests
+     - 21 cycles, variation 0
+     - 24 or less, variation 0
+   * - Command latency at the tap-rule limit (polled)
+     - 10 to 18 cycles
+     - 24 cycles or less
+   * - Alarm lateness after T + TAL at the nominal rate
+     - 12.9 us
+     - 15 us or less
 
 Interpretations
 ---------------

@@ -304,7 +304,8 @@ class dmp_env;
         vif.cycle, scoreboard.reads_checked, scoreboard.reads_unknown, scoreboard.state_checks,
         scoreboard.records_checked, scoreboard.alarms_checked, scoreboard.clears_checked,
         scoreboard.irq_checked, host.commands);
-    if (scoreboard.lateness_max_ns != 0)
+    // Lateness is comparable with its target only at the nominal time-of-day rate
+    if (scoreboard.lateness_max_ns != 0 && ptp.ps_per_cycle == 12500)
       $display(
           "MEASURE alarm_lateness_max_ns=%0d alarms=%0d",
           scoreboard.lateness_max_ns,
