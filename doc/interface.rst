@@ -281,7 +281,10 @@ whatever else was found. A frame of more than 65,535 octets is a MAC_ERROR.
        zero, or a boolean whose length is not 1
 
 A frame that ends inside a TLV of the goosePdu is TRUNCATED unless an earlier
-error was found. Note that the APDU end lying beyond the received octets
+error was found. A header Length below 8, or of exactly 8, is found at the
+Length octets, ahead of a truncation later in the header. A TLV header octet
+that lies beyond its parent's end gives BAD_LENGTH when it was received, and
+TRUNCATED when the frame ended first. Note that the APDU end lying beyond the received octets
 therefore shows as TRUNCATED.
 
 Matching
@@ -324,7 +327,8 @@ f = r[8] XOR k, and the remainder becomes (r << 1, truncated to 9 bits) XOR
      - 0x1A5
      - 0x053
 
-Entry placement is the driver's job. To move an entry without a missed
+After initialization every way and stash entry reads as all zeros. Entry
+placement is the driver's job. To move an entry without a missed
 lookup, write the new location first and then invalidate the old one.
 
 Classification
@@ -434,8 +438,8 @@ subscription when all of these hold:
 * no token that wrote the subscription's supervision state was at S5 in
   cycles c - 3, c - 2 or c - 1.
 
-Raising ALARM sets the alarm flag, and writes an ALARM record when the
-sup_enable stored with the deadline is set. The sweeper acts before the token
+Raising ALARM sets the alarm flag and leaves the armed bit set, and writes an
+ALARM record when the sup_enable stored with the deadline is set. The sweeper acts before the token
 at S5 in the same cycle.
 
 Refresh at S5
@@ -503,7 +507,9 @@ increments ``QUEUE_DROP_COUNT`` and sets ``INT_STATUS.QUEUE_OVERFLOW``. The
 records kept are always a prefix of the raised sequence with the dropped ones
 removed, in order. Whether a record that arrives within 4 cycles of a pop of a
 full queue is kept is not specified, but the drop count always equals the
-number of records missing. The alarm flags stay correct, so you can resync
+number of records missing. Near a full queue this means that a record
+raised while the queue is within 8 records of full can be kept or dropped,
+depending on the records still in flight. The alarm flags stay correct, so you can resync
 with state reads.
 
 Table commands
@@ -830,7 +836,11 @@ read 0.
      - 0
      - Frames of port p dropped by the tap rule
 
-Every counter is 32 bits and wraps. The action encoding is 0 forward, 1
+Every counter is 32 bits and wraps. A verdict is counted in
+``REASON_COUNT`` and ``PORT_VERDICT_COUNT`` between 10 and 2 cycles before it
+appears on the verdict outputs. A verdict carries the action that
+``ACTION_*`` gave its reason at some cycle between its S5 cycle and its
+verdict cycle, so change an action only when the order does not matter. The action encoding is 0 forward, 1
 drop, 2 copy to host. The value 3 is reserved and acts as drop, and
 ``verdict_action`` never shows it. At reset every reason forwards except
 MAC_ERROR and the malformed reasons (11 to 17), which drop.
@@ -849,8 +859,8 @@ counter clear has acted before the next access.
 read then returns 0), for a write to ``CMD`` or a ``CMD_*`` register
 (``CMD_STATUS`` included) while ``CMD_STATUS.BUSY`` is 1 or ``ready`` is 0,
 and for a write to ``CMD`` with an opcode outside 1 to 9. ``BUSY`` is still 1
-in the cycle in which a command completes. An access with ``pslverr`` changes
-nothing. ``pstrb`` applies to RW registers only, and writes to ``CTRL``,
+in the cycle in which a command completes. The busy and ``ready`` conditions are
+taken in the access cycle. An access with ``pslverr`` changes nothing. ``pstrb`` applies to RW registers only, and writes to ``CTRL``,
 ``INT_STATUS`` and ``QUEUE_POP`` act whatever the strobes. The ``RESULT_*``
 registers keep their values until the next command completes, and all of them
 are reloaded then. After a LOOKUP hit in a way, ``STASH_INDEX`` and
@@ -966,7 +976,8 @@ While ``rst_n`` is low and for two cycles after it rises, the taps are
 ignored, ``verdict_valid``, ``ready``, ``irq`` and ``pready`` are low and no
 APB transfer completes. Then an initialization pass of 1,024 cycles clears
 every hash and stash entry, every state word, every deadline and every alarm
-flag, and ``ready`` rises. Registers answer APB as soon as the core is out of
+flag, and ``ready`` rises in cycle r + 1,026, where r is the first cycle with
+``rst_n`` high. Registers answer APB as soon as the core is out of
 reset, but table commands get ``pslverr`` until ``ready`` is high. The slot
 counter and the sweeper start in the cycle in which ``ready`` rises.
 
