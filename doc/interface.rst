@@ -505,12 +505,10 @@ raised. A pop of an empty queue is ignored.
 A record that arrives while the queue holds 2,048 records is dropped. It
 increments ``QUEUE_DROP_COUNT`` and sets ``INT_STATUS.QUEUE_OVERFLOW``. The
 records kept are always a prefix of the raised sequence with the dropped ones
-removed, in order. Whether a record that arrives within 4 cycles of a pop of a
-full queue is kept is not specified, but the drop count always equals the
-number of records missing. Near a full queue this means that a record
-raised while the queue is within 8 records of full can be kept or dropped,
-depending on the records still in flight. The alarm flags stay correct, so you can resync
-with state reads.
+removed, in order. Because records are still in flight for a few cycles, a
+record raised while the queue is within 8 records of full can be kept or
+dropped, but the drop count always equals the number of records missing. The
+alarm flags stay correct, so you can resync with state reads.
 
 Table commands
 --------------
