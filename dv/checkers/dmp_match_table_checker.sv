@@ -143,11 +143,20 @@ module dmp_match_table_checker
     expect_token_q <= {expect_token_q[PIPE_STAGES-2:0], expect_s0};
   end
 
+  // Hold the checks until the first reset, because flops start random in simulation
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // No token before the table is cleared
-  assert property (@(posedge clk) disable iff (!rst_n) init_units_active |-> !token.valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) init_units_active |-> !token.valid);
 
   // Frame hashes agree with the key
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       frame_goose |-> (token.desc.hash0 == dmp_hash0(
       token.desc.key
   )) && (token.desc.hash1 == dmp_hash1(
@@ -155,13 +164,13 @@ module dmp_match_table_checker
   )));
 
   // Every token leaves at S3 with the atomic outcome
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       table_rmw_token_s3.token.valid == expect_valid_q[PIPE_STAGES-1]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       table_rmw_token_s3.token.valid |-> table_rmw_token_s3 == expect_token_q[PIPE_STAGES-1]);
 
   // A miss carries no subscription
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       table_rmw_token_s3.token.valid && !table_rmw_token_s3.hit |-> table_rmw_token_s3.sub_id == '0);
 
 endmodule
