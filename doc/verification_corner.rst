@@ -257,7 +257,8 @@ Test plan
        unlisted and misaligned offset, tap-rule overruns on two ports
        (counted against the previous accepted frame), result registers
        reloaded by every command (LOOKUP misses of the two hash examples),
-       COUNT_CLEAR, and pops of a full and an empty queue
+       COUNT_CLEAR, and pops of a queue with one record and of an empty
+       queue
      - None
 
 Model-checking cases
@@ -278,6 +279,11 @@ the model and at the port.
      - ``corner_model_cases`` (forwarding): S0 1 to 4 cycles apart on two
        ports, within the slot run and across the host slot, as two events,
        an event then a retransmission, and a stale frame then an event
+   * - Forwarding and cancel by subscription
+     - ``corner_model_cases``: frames of two subscriptions whose numbers
+       differ in bit 9, S0 1 to 4 cycles apart, and a refresh of a
+       subscription differing in bit 9, 0 or 8 at S5 1 to 3 cycles before
+       the sweeper raises another
    * - Host tokens in the pipeline model
      - ``corner_model_cases`` (forwarding): a state reset, a config write
        with the clear option and a confRev change at host slot h, with frames

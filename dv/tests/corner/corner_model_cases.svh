@@ -67,6 +67,33 @@ class corner_model_cases extends dmp_corner_test;
     note("forwarding at S0 distances 1 to 4 done");
   endtask
 
+  // Frames of two subscriptions whose numbers differ in one bit, S0 1 to 4 cycles apart
+  task other_subscription_pairs();
+    int subs[2] = '{600, 600 ^ 512};
+    dmp_ied_frame streams[2];
+    bit [31:0] st_nums[2] = '{32'd100, 32'd5};
+    longint s0;
+    string text;
+    for (int k = 0; k < 2; k++) begin
+      streams[k] = make_stream(100 + k);
+      subscribe(streams[k], subs[k], 32'd1);
+      expect_verdict(k, counters(streams[k], st_nums[k], 0, LONG_TAL).serialize(), REASON_INITIAL,
+                     "two subscriptions, stream start");
+    end
+    for (int distance = 1; distance <= 4; distance++) begin
+      text = $sformatf("subscriptions %0d and %0d, S0 %0d apart", subs[0], subs[1], distance);
+      settle();
+      s0 = env.model.next_slot(vif.cycle + 120, 0);
+      plan_s0(counters(streams[0], st_nums[0] + 1, 0, LONG_TAL), s0, REASON_NEW_EVENT, {
+              text, ", event"});
+      plan_s0(counters(streams[1], st_nums[1], 32'(distance), LONG_TAL), s0 + distance,
+              REASON_RETRANSMISSION, {text, ", retransmission of the other subscription"});
+      check_plans();
+      st_nums[0] += 1;
+    end
+    note("frames of two subscriptions in neighboring slots done");
+  endtask
+
   // A state reset or config write at host slot h, a frame at h - 1 and one at h + distance
   task host_race(int sub, dmp_ied_frame stream, int kind, int distance, ref bit [31:0] conf_rev,
                  ref bit [31:0] sq_num);
@@ -149,6 +176,43 @@ class corner_model_cases extends dmp_corner_test;
     expect_records(sub, RECORD_ALARM, SOURCE_FRAME, 0, text);
     expect_records(sub, RECORD_CLEAR, SOURCE_FRAME, 0, text);
     reader_enabled = 1'b1;
+  endtask
+
+  // A refresh of another subscription in the cancel window must not cancel the ALARM
+  task other_subscription_cancel(int offset);
+    int sub = 610 + offset;
+    int other = sub ^ (offset == 1 ? 512 : offset == 2 ? 1 : 256);
+    dmp_ied_frame stream = make_stream(110 + offset);
+    dmp_ied_frame other_stream = make_stream(120 + offset);
+    longint c;
+    string text = $sformatf(
+        "refresh of subscription %0d %0d cycles before the sweeper decides %0d", other, offset, sub
+    );
+    subscribe(stream, sub, 32'd1);
+    subscribe(other_stream, other, 32'd1);
+    c = visit_at_port_slot(sub, vif.cycle + 1400, offset + S0_TO_S5);
+    plan_frame(2, counters(stream, 32'd1, 32'd1, 32'd0), c - 800, REASON_INITIAL, {
+               text, ", arming frame"});
+    plan_frame(3, counters(other_stream, 32'd1, 32'd1, LONG_TAL), c - 600, REASON_INITIAL, {
+               text, ", other stream start"});
+    plan_s0(counters(other_stream, 32'd1, 32'd2, LONG_TAL), c - offset - S0_TO_S5,
+            REASON_RETRANSMISSION, text);
+    check_plans();
+    env.wait_until(c + 8);
+    drain_queue();
+    expect_records(sub, RECORD_ALARM, SOURCE_SWEEPER, 1, text);
+    expect_records(other, RECORD_ALARM, SOURCE_FRAME, 0, text);
+    foreach (records_read[i]) begin
+      if (records_read[i].info[9:0] == 10'(sub) && records_read[i].timestamp != env.model.tod_at(c))
+        error($sformatf(
+              "%s: ALARM stamped 0x%016h, expected 0x%016h",
+              text,
+              records_read[i].timestamp,
+              env.model.tod_at(
+                  c
+              )
+              ));
+    end
   endtask
 
   // A refresh at S5 in the cycle of the sweeper ALARM for its subscription
@@ -474,11 +538,14 @@ class corner_model_cases extends dmp_corner_test;
     reader_enabled = 1'b1;
     if (selected("forwarding")) begin
       forwarding();
+      other_subscription_pairs();
       host_tokens();
     end
     if (selected("sweeper")) begin
       for (int offset = 0; offset <= 4; offset++) config_clear_race(offset);
       note("config writes with the clear option around the sweeper decision done");
+      for (int offset = 1; offset <= 3; offset++) other_subscription_cancel(offset);
+      note("refreshes of other subscriptions in the cancel window done");
       same_cycle_refresh();
       failed_checks();
       note("failed checks while armed done");
