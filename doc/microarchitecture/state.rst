@@ -1,0 +1,271 @@
+State stage
+===========
+
+``dmp_state_rmw`` holds the config word and the state word of every
+subscription. It applies each token to them at one point of the shared
+pipeline, stage S5, where it classifies matched frames, decides the
+supervision action and answers the config and state commands of the host.
+It hands one result per frame to the verdict stage and one result per host
+command to the register block.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 14 46
+
+   * - Array
+     - Size
+     - Wrapper
+     - Access
+   * - Config
+     - ``SUBSCRIPTIONS`` x ``CONFIG_W`` (1024 x 40)
+     - ``dmp_ram_1p``
+     - Read at S3 by every token except ``CONFIG_WRITE``, which writes the
+       word in the same cycle instead
+   * - State
+     - ``SUBSCRIPTIONS`` x ``STATE_W`` (1024 x 112)
+     - ``dmp_ram_2p``
+     - Read at S3 by every token, written from the S6 register
+
+The array address is the low ``$clog2(SUBSCRIPTIONS)`` bits of the
+subscription number. For a frame this is the ``sub_id`` of the table, and for
+a host command the ``sub_id`` of the command. Both read ports are registered
+at the end of S4, so no logic follows a macro output in the cycle in which it
+arrives.
+
+Pipeline
+--------
+
+A token arrives on ``table_rmw_token_s3`` in its S3 cycle, which is S0 + 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S3
+     - Config and state read addresses, or the config write of a
+       ``CONFIG_WRITE``. The sum ``T[53:0] + tal_ns`` is registered.
+   * - S4
+     - Both arrays are accessed. The new deadline (the sum rounded up to
+       256 ns units) and ``T[53:8] - 1`` are registered. The address is
+       compared with the tokens in S5, S6 and S7. The flag lookup goes out on
+       ``rmw_sup_lookup_sub_id_s4`` for matched frames and ``STATE_READ``.
+   * - S5
+     - Forwarding, config checks, classification, late check, the
+       supervision update and the next state word.
+   * - S6
+     - The state write leaves the S6 register. The host result is
+       presented on ``rmw_regs_result``.
+   * - S7, S8
+     - The write-back is held for forwarding.
+   * - S9
+     - The frame result is presented on ``rmw_verdict_result_s9``.
+
+Forwarding
+~~~~~~~~~~
+
+Take a token X at S5 in cycle c. Its state read was sampled at the end of
+cycle c - 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Older token in cycle c
+     - Wrote its word at the end of
+     - Where X finds it
+   * - S6
+     - c (not yet written)
+     - S6 register
+   * - S7
+     - c - 1
+     - S7 register
+   * - S8
+     - c - 2, the edge of the read
+     - S8 register. The 2P macro has no collision logic, so the read
+       returned corrupted data
+   * - S9 or later
+     - c - 3 or earlier
+     - Registered read data
+
+X takes the newest write-back of its entry from the S6, S7 and S8 registers,
+in that priority, and the registered read data only when none of them wrote
+the entry. The window is exact, which the pipeline model of
+:doc:`../model_checking` confirms: forwarding from S6 and S7 only fails
+there. A write-back register counts only when its token wrote the array, so
+a duplicate, a stale or failed frame and a command that writes nothing are
+never forwarded.
+
+The three address compares are made at S4 against the tokens that will sit
+in S6, S7 and S8 one cycle later. S5 only qualifies the registered match bits
+with the write bits of those registers.
+
+The config array needs no forwarding. Its only writer, ``CONFIG_WRITE``, acts
+at S3, the stage where the config is read, so a token one slot behind the
+write reads the new word and a token one slot ahead has already read the old
+one.
+
+Decision at S5
+~~~~~~~~~~~~~~
+
+The longest S5 path runs from the S6 to S8 registers through the forward
+multiplexer, the two 32-bit counter distances (``dmp_seq_distance``), the
+class decode and the next-state multiplexer back into the S6 register and
+out on ``rmw_sup_update_s5``. The 46-bit late compare runs beside the
+distances, because its minuend was formed at S4. The config compares and the
+deadline rounding do not depend on the forwarded word.
+
+"Same" in the class table means a distance of 0. A received 0 after a stored
+0xFFFFFFFF is therefore the same value. A retransmission loads only
+``sq_num``, so ``st_num`` keeps 0xFFFFFFFF in that case.
+
+Supervision update
+~~~~~~~~~~~~~~~~~~
+
+``rmw_sup_update_valid_s5`` is high exactly for the tokens that write
+supervision state, and ``write_deadline`` is then always 1. The supervision
+unit applies the flag clear at the end of the S5 cycle and writes its
+deadline array one cycle later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 14 30
+
+   * - Token at S5
+     - ``deadline_word``
+     - ``flag_clear``
+     - Records
+   * - Refreshing frame
+     - {``sup_enable`` of the config, 1, new deadline}
+     - The flag seen
+     - CLEAR when the flag was set, ALARM and CLEAR when late, both only
+       with ``sup_enable``
+   * - ``STATE_RESET``, ``CONFIG_WRITE`` with ``clear_state``
+     - {0, 0, stored deadline}
+     - 1
+     - None
+
+Host results
+------------
+
+Every host token gives one ``rmw_regs_result_valid`` pulse in its S6 cycle,
+S0 + 6. The result carries the opcode and the fields the command produces,
+and every other field is 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command
+     - Fields
+   * - ``ENTRY_WRITE`` to ``LOOKUP``
+     - ``table_result`` as the table delivered it
+   * - ``CONFIG_READ``
+     - ``config_word``, reserved bits included
+   * - ``STATE_READ``
+     - ``state`` and ``alarm_flag`` as seen at S5
+   * - ``CONFIG_WRITE``, ``STATE_RESET``
+     - None
+
+A state reset clears ``state_valid`` and ``armed`` and keeps ``st_num``,
+``sq_num`` and ``deadline``. A ``STATE_READ`` after it shows the last
+counters and deadline with both flags clear.
+
+Frame results
+-------------
+
+Every frame token gives one ``rmw_verdict_result_valid_s9`` pulse in cycle
+S0 + 9. The reason is, in this order, the parser reason when ``goose_ok`` is
+0 (whatever ``hit`` says), ``UNMATCHED`` when the table found no entry, then
+``SIMULATION``, ``CONFREV``, ``NDSCOM`` and the class. ``hit`` is 1 exactly
+for reasons 0 to 8, and ``sub_id`` is 0 when ``hit`` is 0.
+
+Initialization
+--------------
+
+While ``init_units_active`` is high, the write port clears state word
+``init_units_index`` to zero. Tokens must not arrive before
+``init_units_ready``, which the checker asserts. The config array is never
+cleared.
+
+Timing
+------
+
+The unit was synthesized alone through the synthesis step of the layout
+flow (``syn/config.mk`` with ``DMP_TOP=dmp_state_rmw``) and timed with
+``syn/sta.tcl`` at the slow corner. It has 9,057 cells and six SRAM macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Path group
+     - Slack at the slow corner
+     - Worst path
+   * - Register to register
+     - 5.54 ns
+     - Deadline rounding at S4
+   * - Register to output
+     - 2.40 ns
+     - S6 write bit through the forward multiplexer to
+       ``rmw_sup_update_s5``, with 30 % of the period left to the receiver
+   * - Input to register
+     - 3.05 ns
+     - ``T + tal_ns`` at S3, with 30 % of the period taken by the sender
+   * - SRAM read
+     - 4.50 ns
+     - Macro output into the S5 register
+
+Verification
+------------
+
+The unit testbench (bench ``rmw``) drives tokens on the real slot pattern,
+models the alarm flags of the supervision unit with random sweeper alarms
+and the flag clears of the design, and checks every verdict result, every
+supervision update, every flag lookup and every host result against a
+sequential reference that applies each token alone, in S0 order. Every test
+ends by reading back the state and config of every subscription it used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Content
+   * - ``rmw_adjacent``
+     - One subscription at every S0 distance from 1 to 12, in pairs and
+       runs of four, with state reads and resets in the host slot. It fails
+       unless writers at distances 1 to 4 all occurred
+   * - ``rmw_rollover``
+     - Counter wrap and half-range edges from seven base values, the
+       received 0 next to 0xFFFFFFFF, and runs across the wrap
+   * - ``rmw_checks``
+     - Simulation, confRev and ndsCom failures alone and together, and mode
+       changes with and without the clear option between frames
+   * - ``rmw_host``
+     - Reads of the cleared state after initialization, and every command
+       between frames of one subscription in neighbouring slots
+   * - ``rmw_late``
+     - T at the late edge and at both half-range edges of the deadline, TAL
+       of 0 and of 2^32 - 1 ms, sweeper alarms on the same subscription
+   * - ``rmw_random``, ``rmw_random_few``, ``rmw_random_many``
+     - Full load over 24, 2 and 1,024 subscriptions with time steps
+   * - ``rmw_reset``
+     - Random traffic with resets in mid-traffic and the initialization
+       pass after each
+
+The checker ``dmp_state_rmw_checker`` keeps a shadow of every state word
+updated at S5. It asserts that each S5 token sees its shadow entry
+(``a_forward_exact``) and that the array holds every entry except one whose
+write is still in S6 (``a_array_matches``), besides the result and update
+rules above.
+
+``dv/formal/forwarding.sby`` proves both properties with SymbiYosys at 8
+subscriptions, for any token sequence, flag input and reset, by k-induction
+at depth 16. It runs in about 90 s. The wrapper
+``dv/formal/dmp_forwarding_properties.sv`` holds the same shadow and writes
+the properties as immediate assertions.
