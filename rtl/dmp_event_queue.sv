@@ -34,7 +34,8 @@ module dmp_event_queue
   localparam int unsigned ROOM_W = HEAD_SLOT_W + 1;
   localparam int unsigned ARRIVAL_COUNT_W = 2;
 
-  typedef logic [INDEX_W-1:0] record_index_t;
+  typedef logic [INDEX_W-1:0] record_count_t;
+  typedef logic [INDEX_W-2:0] record_index_t;
 
   if ((QUEUE_RECORDS < 2 * BANKS) || (QUEUE_RECORDS != (1 << (INDEX_W - 1)))) begin : g_size_check
     $error("QUEUE_RECORDS must be a power of two of at least 8");
@@ -42,7 +43,7 @@ module dmp_event_queue
 
   // Occupancy and acceptance
   logic          [           HELD_W-1:0] queue_held_q;
-  logic          [           HELD_W-1:0] queue_free;
+  logic          [RECORDS_PER_CYCLE-1:0] arrival_room;
   logic          [RECORDS_PER_CYCLE-1:0] arrival_accept;
   logic          [RECORDS_PER_CYCLE-1:0] arrival_drop;
   logic          [  ARRIVAL_COUNT_W-1:0] arrival_rank           [RECORDS_PER_CYCLE];
@@ -59,19 +60,21 @@ module dmp_event_queue
   logic          [      STAGE_DEPTH-1:0] stage_write_enable;
   dmp_record_t   [      STAGE_DEPTH-1:0] stage_write_record;
 
-  // Record indexes
+  // Record indexes and the distances between them
   record_index_t                         queue_write_index_q;
   record_index_t                         queue_fetch_index_q;
-  record_index_t                         queue_head_index_q;
-  record_index_t                         bank_records;
-  record_index_t                         fetch_after_read;
+  logic          [      HEAD_SLOT_W-1:0] queue_head_slot_q;
+  record_count_t                         bank_records_q;
+  record_count_t                         head_distance_q;
 
   // Drain and prefetch decisions
   logic          [    DRAIN_COUNT_W-1:0] read_count;
-  logic          [           ROOM_W-1:0] head_fetched;
+  logic          [           ROOM_W-1:0] head_fetched_q;
   logic          [           ROOM_W-1:0] head_room;
   logic          [    DRAIN_COUNT_W-1:0] write_capacity;
   logic                                  read_go;
+  logic          [    DRAIN_COUNT_W-1:0] read_taken;
+  logic                                  bypass_open;
   logic          [        DRAIN_MAX-1:0] drain_take;
   logic          [        DRAIN_MAX-1:0] drain_bypass;
   logic          [    DRAIN_COUNT_W-1:0] drain_count;
@@ -103,7 +106,9 @@ module dmp_event_queue
   // Admit arrivals in order while there is room
   always_comb begin
     logic [ARRIVAL_COUNT_W-1:0] taken;
-    queue_free         = HELD_W'(QUEUE_RECORDS) - queue_held_q;
+    for (int rank = 0; rank < RECORDS_PER_CYCLE; rank++) begin
+      arrival_room[rank] = queue_held_q < HELD_W'(QUEUE_RECORDS - rank);
+    end
     taken              = '0;
     arrival_drop_count = '0;
     arrival_accept     = '0;
@@ -111,7 +116,7 @@ module dmp_event_queue
     for (int position = 0; position < RECORDS_PER_CYCLE; position++) begin
       arrival_rank[position] = taken;
       if (sup_queue_valid[position]) begin
-        if (HELD_W'(taken) < queue_free) begin
+        if (arrival_room[taken]) begin
           arrival_accept[position] = 1'b1;
           taken = taken + 1'b1;
         end else begin
@@ -137,25 +142,24 @@ module dmp_event_queue
   end
 
   // Prefetch whole groups so a read never shares a bank with a write
-  assign bank_records = queue_write_index_q - queue_fetch_index_q;
-  assign head_fetched = ROOM_W'(queue_fetch_index_q - queue_head_index_q);
-  assign head_room = ROOM_W'(HEAD_SLOTS) - head_fetched;
-  assign read_count = (bank_records >= record_index_t'(DRAIN_MAX)) ? DRAIN_COUNT_W'(DRAIN_MAX)
-      : DRAIN_COUNT_W'(bank_records);
-  assign read_go = (bank_records != '0) && (head_room >= ROOM_W'(read_count));
-  assign fetch_after_read = queue_fetch_index_q + (read_go ? record_index_t'(read_count) : '0);
-  assign write_capacity = read_go ? DRAIN_COUNT_W'(DRAIN_MAX) - read_count
-      : DRAIN_COUNT_W'(DRAIN_MAX);
+  assign head_room = ROOM_W'(HEAD_SLOTS) - head_fetched_q;
+  assign read_count = (bank_records_q >= record_count_t'(DRAIN_MAX)) ? DRAIN_COUNT_W'(DRAIN_MAX)
+      : DRAIN_COUNT_W'(bank_records_q);
+  assign read_go = (bank_records_q != '0) && (head_room >= ROOM_W'(read_count));
+  assign read_taken = read_go ? read_count : '0;
+  assign write_capacity = DRAIN_COUNT_W'(DRAIN_MAX) - read_taken;
+
+  // Bypass the banks once this cycle's read has emptied them
+  assign bypass_open = (bank_records_q == '0)
+      || (read_go && (bank_records_q <= record_count_t'(DRAIN_MAX)));
 
   // Drain the staging front in order, to the head slots or the banks
   always_comb begin
-    logic          drain_open;
-    record_index_t distance;
+    logic drain_open;
     drain_open = 1'b1;
     for (int position = 0; position < DRAIN_MAX; position++) begin
-      distance = queue_write_index_q + record_index_t'(position) - queue_head_index_q;
-      drain_bypass[position] = (fetch_after_read == queue_write_index_q)
-          && (distance < record_index_t'(HEAD_SLOTS));
+      drain_bypass[position] = bypass_open
+          && (head_distance_q < record_count_t'(HEAD_SLOTS - position));
       drain_open = drain_open && (STAGE_COUNT_W'(position) < stage_count_q)
           && (drain_bypass[position] || (DRAIN_COUNT_W'(position) < write_capacity));
       drain_take[position] = drain_open;
@@ -173,20 +177,24 @@ module dmp_event_queue
 
   // Map drain positions and prefetch reads onto banks
   always_comb begin
-    logic          [BANK_SEL_W-1:0] write_offset;
-    logic          [BANK_SEL_W-1:0] read_offset;
-    record_index_t                  read_index;
+    logic [ BANK_SEL_W-1:0] write_offset;
+    logic [ BANK_SEL_W-1:0] read_offset;
+    logic [HEAD_SLOT_W-1:0] read_slot;
     for (int bank = 0; bank < BANKS; bank++) begin
       write_offset = BANK_SEL_W'(bank) - queue_write_index_q[BANK_SEL_W-1:0];
       read_offset = BANK_SEL_W'(bank) - queue_fetch_index_q[BANK_SEL_W-1:0];
-      read_index = queue_fetch_index_q + record_index_t'(read_offset);
+      read_slot = queue_fetch_index_q[HEAD_SLOT_W-1:0] + HEAD_SLOT_W'(read_offset);
       bank_drain_record[bank] = stage_record_q[stage_head_q+STAGE_PTR_W'(write_offset)];
       bank_write[bank] = drain_take[write_offset] && !drain_bypass[write_offset];
       bank_read[bank] = read_go && (DRAIN_COUNT_W'(read_offset) < read_count);
-      bank_read_upper[bank] = read_index[HEAD_SLOT_W-1];
-      bank_address[bank] = bank_write[bank]
-          ? BANK_ADDR_W'((queue_write_index_q + record_index_t'(write_offset)) >> BANK_SEL_W)
-          : BANK_ADDR_W'(read_index >> BANK_SEL_W);
+      bank_read_upper[bank] = read_slot[HEAD_SLOT_W-1];
+      if (bank_write[bank]) begin
+        bank_address[bank] = queue_write_index_q[INDEX_W-2:BANK_SEL_W]
+            + BANK_ADDR_W'(BANK_SEL_W'(bank) < queue_write_index_q[BANK_SEL_W-1:0]);
+      end else begin
+        bank_address[bank] = queue_fetch_index_q[INDEX_W-2:BANK_SEL_W]
+            + BANK_ADDR_W'(BANK_SEL_W'(bank) < queue_fetch_index_q[BANK_SEL_W-1:0]);
+      end
     end
   end
 
@@ -217,7 +225,7 @@ module dmp_event_queue
     end
   end
 
-  assign head_slot = queue_head_index_q[HEAD_SLOT_W-1:0];
+  assign head_slot = queue_head_slot_q;
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +238,10 @@ module dmp_event_queue
       stage_count_q          <= '0;
       queue_write_index_q    <= '0;
       queue_fetch_index_q    <= '0;
-      queue_head_index_q     <= '0;
+      queue_head_slot_q      <= '0;
+      bank_records_q         <= '0;
+      head_distance_q        <= '0;
+      head_fetched_q         <= '0;
       bank_land_q            <= '0;
       bank_land_upper_q      <= '0;
       queue_drop_q           <= 1'b0;
@@ -244,8 +255,15 @@ module dmp_event_queue
       stage_count_q <= stage_count_q + STAGE_COUNT_W'(arrival_accept_count)
           - STAGE_COUNT_W'(drain_count);
       queue_write_index_q <= queue_write_index_q + record_index_t'(drain_count);
-      queue_fetch_index_q <= fetch_after_read + record_index_t'(bypass_count);
-      queue_head_index_q <= queue_head_index_q + record_index_t'(queue_pop);
+      queue_fetch_index_q <= queue_fetch_index_q + record_index_t'(read_taken)
+          + record_index_t'(bypass_count);
+      queue_head_slot_q <= queue_head_slot_q + HEAD_SLOT_W'(queue_pop);
+      bank_records_q <= bank_records_q + record_count_t'(drain_count)
+          - record_count_t'(bypass_count) - record_count_t'(read_taken);
+      head_distance_q <= head_distance_q + record_count_t'(drain_count)
+          - record_count_t'(queue_pop);
+      head_fetched_q <= head_fetched_q + ROOM_W'(read_taken) + ROOM_W'(bypass_count)
+          - ROOM_W'(queue_pop);
       bank_land_q <= bank_read;
       bank_land_upper_q <= bank_read_upper;
       queue_drop_q <= arrival_drop != '0;
