@@ -3,44 +3,51 @@
 
 set -euo pipefail
 cd "$(dirname "$0")/.."
+root=$PWD
 out=build/synth
+top=dmp_top
 
 # Yosys abc can hang on a long TMPDIR or an unset TERM
 export TMPDIR=/tmp TERM=xterm
 [ -d "${PDK_ROOT:-}/ihp-sg13g2" ] || { echo "synth: PDK_ROOT does not hold ihp-sg13g2"; exit 1; }
-for tool in yosys sta; do
+[ -f "${FLOW_HOME:-}/Makefile" ] || { echo "synth: FLOW_HOME does not hold the layout flow"; exit 1; }
+for tool in yosys openroad; do
   command -v "$tool" > /dev/null || { echo "synth: $tool is not installed"; exit 1; }
 done
 rm -rf "$out"
 mkdir -p "$out"
 
-echo "synth: yosys, log in $out/yosys.log"
-if ! yosys -q -l "$out/yosys.log" -c syn/synth.tcl; then
-  grep -A4 "error:" "$out/yosys.log" | head -n 40
+# Run the synthesis step of the layout flow, so both targets time one netlist
+echo "synth: yosys through the layout flow, log in $out/synth.log"
+if ! make -C "$out" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    DMP_ROOT="$root" DMP_TOP=$top NUM_CORES=2 synth > "$out/synth.log" 2>&1; then
+  grep -B2 -A4 -i "error" "$out/synth.log" | head -n 40
+  echo "synth: the flow synthesis failed, see $out/synth.log"
   exit 1
 fi
+results=$out/results/ihp-sg13g2/$top/base
+[ -f "$results/1_synth.odb" ] || { echo "synth: no netlist from the flow"; exit 1; }
 
-echo "synth: sta at the slow and fast corners"
-DMP_MACROS=$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$out/dmp_top.v" | sort -u | tr '\n' ' ') \
-  sta -no_splash -exit syn/sta.tcl > "$out/sta.log" 2>&1 || { cat "$out/sta.log"; exit 1; }
-if grep -E "^(Error|Warning)" "$out/sta.log"; then
-  echo "synth: sta reported problems, see $out/sta.log"
+echo "synth: timing at the slow and fast corners, log in $out/sta.log"
+DMP_ODB=$results/1_synth.odb \
+  DMP_MACROS=$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$results/1_2_yosys.v" | sort -u | tr '\n' ' ') \
+  openroad -no_splash -threads 2 -exit syn/sta.tcl > "$out/sta.log" 2>&1 || { tail -n 20 "$out/sta.log"; exit 1; }
+if grep -E "^(Error|Warning|\[ERROR|\[WARNING)" "$out/sta.log"; then
+  echo "synth: the timing run reported problems, see $out/sta.log"
   exit 1
 fi
 
 # Summarize
-cells=$(awk '$NF == "cells" { print $1; exit }' "$out/area.rpt")
-total=$(awk '/Chip area/ { print $NF; exit }' "$out/area.rpt")
-macro=$(awk '/Chip area/ { print $NF; exit }' "$out/area_macros.rpt")
-macros=$(awk '$NF == "cells" { print $1; exit }' "$out/area_macros.rpt")
-[ -n "$cells" ] && [ -n "$total" ] || { echo "synth: no cell count or area in $out/area.rpt"; exit 1; }
+read -r cells macros logic_area macro_area < <(awk '{ value[$1] = $2 }
+  END { print value["cells"], value["macros"], value["logic_area"], value["macro_area"] }' "$out/area.rpt")
+[ -n "$macro_area" ] || { echo "synth: no cell count or area in $out/area.rpt"; exit 1; }
 echo
-printf 'cells          %s (%s SRAM macros)\n' "$cells" "${macros:-0}"
-awk -v total="$total" -v macro="${macro:-0}" 'BEGIN {
-  printf "logic area     %.0f um2\nmacro area     %.0f um2\n", total - macro, macro }'
+printf 'cells          %s (%s SRAM macros)\nlogic area     %s um2\nmacro area     %s um2\n' \
+  "$cells" "$macros" "$logic_area" "$macro_area"
 echo
 printf '%-12s %12s %12s %12s %12s\n' group "setup slow" "setup fast" "hold slow" "hold fast"
 groups=$(awk 'NR > 2 && NF == 2 { print $1 }' "$out/slack_max_slow.rpt")
+[ -n "$groups" ] || { echo "synth: no path groups in $out/slack_max_slow.rpt"; exit 1; }
 for group in $groups; do
   row=$(printf '%-12s' "$group")
   for report in max_slow max_fast min_slow min_fast; do
