@@ -30,8 +30,11 @@ through the index space: the write index (the record at the staging front),
 the fetch index (the first record not yet fetched from the banks) and the
 head index (the oldest record). The banks hold the records between the fetch
 index and the write index, and the head slots hold those between the head
-index and the fetch index. Each full bank maps to one RM_IHPSG13_1P_512x64
-and one RM_IHPSG13_1P_512x16 macro.
+index and the fetch index. The decisions use the distances between the
+indexes (records in the banks, records fetched and records past the head),
+which are kept in their own registers, so no index subtraction lies on the
+drain path. Each full bank maps to one RM_IHPSG13_1P_512x64 and one
+RM_IHPSG13_1P_512x16 macro.
 
 Normal operation
 ----------------
@@ -136,6 +139,14 @@ least four fetched records remain. The group lands two cycles later, and at
 most two records can be popped in between, so a pop never uncovers an empty
 head slot. The checker tracks the loaded slots and asserts that the head
 slot is loaded whenever the level is not zero.
+
+Timing
+------
+
+The longest paths start at the macro outputs and end in the head slots, or
+start at the distance registers and end at the macro address and enable
+pins. Synthesized alone with the layout flow at full size and timed before
+placement at the slow corner, the unit had 5.3 ns of setup slack at 80 MHz.
 
 Checker
 -------

@@ -129,6 +129,15 @@ ALARM, frame CLEAR, and every record of one cycle carries the same timestamp.
 The queue counts a record two cycles after that, so a record is counted in
 ``QUEUE_LEVEL`` three cycles after it was raised.
 
+Timing
+------
+
+Synthesized alone with the layout flow at full size and timed before
+placement at the slow corner, the unit met 80 MHz with 4.5 ns of setup slack
+on the macro read path. The path from ``tod_ns`` through the sweeper compare
+to ``sup_rmw_flag_s5`` takes about 2.3 ns of logic, which the state stage
+must add to its own S5 path.
+
 Initialization
 --------------
 
