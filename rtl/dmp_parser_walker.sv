@@ -147,6 +147,9 @@ module dmp_parser_walker
   logic                          element_left_two;
   logic                          pdu_left_one;
   logic                          pdu_left_two;
+  logic signed [     LEFT_W-1:0] parent_left;
+  logic                          outside_a;
+  logic                          outside_b;
   logic                          size_bad_a;
   logic                          size_bad_b;
   logic                          field_integer;
@@ -215,6 +218,11 @@ module dmp_parser_walker
   assign pdu_left_one = pdu_left_q == LEFT_W'(1);
   assign pdu_left_two = pdu_left_q == LEFT_W'(2);
 
+  // Find length octets at or past the end of their parent, the APDU for the goosePdu
+  assign parent_left = pdu_open_q ? pdu_left_q : apdu_left_q;
+  assign outside_a = parent_left[LEFT_W-1] || parent_left == '0;
+  assign outside_b = parent_left[LEFT_W-1] || parent_left == '0 || parent_left == LEFT_W'(1);
+
   // Decode the one tag octet a beat can hold
   assign tag_octet = (state_q == WALK_TAG) ? octet_a : octet_b;
 
@@ -278,12 +286,20 @@ module dmp_parser_walker
         reason_a = tag_unknown ? REASON_UNKNOWN_FIELD : REASON_MISSING_FIELD;
       end
       WALK_LEN_FIRST: begin
-        error_a  = a_unsupported_length || (a_short_length && size_bad_a);
-        reason_a = a_unsupported_length ? REASON_UNSUPPORTED_LENGTH : REASON_BAD_VALUE;
+        error_a = outside_a || a_unsupported_length || (a_short_length && size_bad_a);
+        if (outside_a) begin
+          reason_a = REASON_BAD_LENGTH;
+        end else begin
+          reason_a = a_unsupported_length ? REASON_UNSUPPORTED_LENGTH : REASON_BAD_VALUE;
+        end
+      end
+      WALK_LEN_HIGH: begin
+        error_a  = outside_a;
+        reason_a = REASON_BAD_LENGTH;
       end
       WALK_LEN_LOW: begin
-        error_a  = size_bad_a;
-        reason_a = REASON_BAD_VALUE;
+        error_a  = outside_a || size_bad_a;
+        reason_a = outside_a ? REASON_BAD_LENGTH : REASON_BAD_VALUE;
       end
       WALK_CONTENT: begin
         error_a  = leading_zero_check_q && octet_a != '0;
@@ -358,12 +374,20 @@ module dmp_parser_walker
         reason_b = tag_unknown ? REASON_UNKNOWN_FIELD : REASON_MISSING_FIELD;
       end
       WALK_LEN_FIRST: begin
-        error_b  = b_unsupported_length || (b_short_length && size_bad_b);
-        reason_b = b_unsupported_length ? REASON_UNSUPPORTED_LENGTH : REASON_BAD_VALUE;
+        error_b = outside_b || b_unsupported_length || (b_short_length && size_bad_b);
+        if (outside_b) begin
+          reason_b = REASON_BAD_LENGTH;
+        end else begin
+          reason_b = b_unsupported_length ? REASON_UNSUPPORTED_LENGTH : REASON_BAD_VALUE;
+        end
+      end
+      WALK_LEN_HIGH: begin
+        error_b  = outside_b;
+        reason_b = REASON_BAD_LENGTH;
       end
       WALK_LEN_LOW: begin
-        error_b  = size_bad_b;
-        reason_b = REASON_BAD_VALUE;
+        error_b  = outside_b || size_bad_b;
+        reason_b = outside_b ? REASON_BAD_LENGTH : REASON_BAD_VALUE;
       end
       WALK_CONTENT: begin
         error_b  = leading_zero_check_b && octet_b != '0;

@@ -89,6 +89,10 @@ the registered distances against 1 and 2 only, which tells whether the
 content ends on octet A or B and whether the next tag position is the pdu
 end.
 
+A length octet is outside its parent when the parent distance, taken at
+that octet, is zero or negative. That is a comparison of a registered
+distance against 0 and 1 as well.
+
 The checks that need a full comparison are deferred by one cycle. A child
 fits when its element distance is at most the pdu distance, and the
 goosePdu ends at the APDU end when the pdu and APDU distances are equal.
@@ -171,10 +175,14 @@ table gives the octet at which each error is found.
      - The second octet of Length, for a Length below 8 or of exactly 8
    * - UNKNOWN_FIELD, MISSING_FIELD
      - The tag octet
+   * - BAD_LENGTH
+     - A length octet at or past the end of its parent, which is the APDU
+       end for the goosePdu and the goosePdu end for a child
    * - UNSUPPORTED_LENGTH
      - The first length octet
    * - BAD_LENGTH
-     - The last length octet of the goosePdu or of a child
+     - The last length octet, when the goosePdu would not end at the APDU
+       end or a child would end beyond the goosePdu end
    * - BAD_VALUE
      - The last length octet for a wrong size, the first content octet for
        a five-octet integer without a leading zero
@@ -183,13 +191,13 @@ table gives the octet at which each error is found.
    * - TRUNCATED
      - The end of the frame, when the walk is neither complete nor stopped
 
-When a child both ends beyond the goosePdu and has a wrong size, both are
-found at its last length octet and the reason is BAD_LENGTH. Tag and length
-octets that lie past the goosePdu end (after a child tag on its last octet)
-are read as usual, so such a child fails with BAD_LENGTH at its last length
-octet, or with UNSUPPORTED_LENGTH or TRUNCATED if those come first.
-Long-form lengths need not be minimal (``0x81 0x05`` is accepted), and
-integers of one to four octets may have leading zero octets.
+A length octet past the end of its parent gives BAD_LENGTH before its value
+is looked at, so it wins over UNSUPPORTED_LENGTH on the same octet, and the
+frame must still hold the octet (otherwise the reason is TRUNCATED). When a
+child both ends beyond the goosePdu and has a wrong size, both are found at
+its last length octet and the reason is BAD_LENGTH. Long-form lengths need
+not be minimal (``0x81 0x05`` is accepted), and integers of one to four
+octets may have leading zero octets.
 
 Timing
 ------

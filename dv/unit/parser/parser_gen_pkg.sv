@@ -27,6 +27,7 @@ package parser_gen_pkg;
     DEFECT_KEEP,
     DEFECT_NON_GOOSE,
     DEFECT_DOUBLE_TAG,
+    DEFECT_LENGTH_PAST_END,
     DEFECT_COUNT
   } defect_e;
 
@@ -299,6 +300,8 @@ package parser_gen_pkg;
       logic [15:0] inner_type = 16'h88B8;
       int index;
       octet_q_t pdu_body;
+      int end_offset;
+      bit cut_short = 0;
 
       draw_header();
       draw_children();
@@ -343,7 +346,13 @@ package parser_gen_pkg;
           foreach (children[k]) begin
             if (!(children[k].tag inside {8'h83, 8'h87, 8'h89})) mandatory.push_back(k);
           end
-          children.delete(mandatory[$urandom_range(0, mandatory.size()-1)]);
+          // Drop allData from a frame that ends on the goosePdu end, or any mandatory child
+          if ($urandom_range(0, 2) == 0) begin
+            children.delete(children.size() - 1);
+            cut_short = 1;
+          end else begin
+            children.delete(mandatory[$urandom_range(0, mandatory.size()-1)]);
+          end
         end
         DEFECT_INTEGER_SIZE: begin
           index = pick_child(1, 0);
@@ -377,7 +386,49 @@ package parser_gen_pkg;
         default: ;
       endcase
 
+      // End the goosePdu or the APDU on a tag or inside the length that follows it
+      if (defect == DEFECT_LENGTH_PAST_END) begin
+        int tag_offset = 0;
+        int pdu_header;
+        foreach (children[k]) children[k].form = 0;
+        pdu_form = 0;
+        index = $urandom_range(0, children.size() - 1);
+        for (int k = 0; k < index; k++) begin
+          octet_q_t encoded;
+          children[k].encode(encoded);
+          tag_offset += encoded.size();
+        end
+        end_offset = tag_offset + 1 + $urandom_range(0, 1) * $urandom_range(0, 2);
+        if ($urandom_range(0, 3) == 0) begin
+          length_override = 8 + $urandom_range(1, 2);
+          end_offset = length_override;
+        end else begin
+          pdu_declared = end_offset;
+          pdu_header = 1 + (end_offset < 128 ? 1 : (end_offset < 256 ? 2 : 3));
+          length_override = 8 + pdu_header + end_offset;
+          end_offset = length_override;
+        end
+      end
+
       frame.octets = serialize(length_override, pdu_declared, pdu_tag, ethertype, inner_type);
+
+      // Put an odd length octet right after that end, or stop the frame there
+      if (defect == DEFECT_LENGTH_PAST_END) begin
+        int past_end = header_octets + end_offset;
+        case ($urandom_range(
+            0, 3
+        ))
+          0: frame.octets[past_end] = $urandom_range(0, 1) ? 8'h80 : 8'($urandom_range('h83, 'hFF));
+          1: frame.octets[past_end] = $urandom_range(0, 1) ? 8'h81 : 8'h82;
+          default: ;
+        endcase
+        if ($urandom_range(0, 1)) begin
+          int last = past_end + $urandom_range(0, 2);
+          if (last >= frame.octets.size()) last = frame.octets.size() - 1;
+          frame.octets = frame.octets[0:last];
+          cut_short = 1;
+        end
+      end
 
       // Move the APDU end off the goosePdu end
       if (defect == DEFECT_APDU_MISMATCH) begin
@@ -405,7 +456,7 @@ package parser_gen_pkg;
       // Cut a frame short of its APDU end
       if (defect == DEFECT_TRUNCATE) begin
         frame.octets = frame.octets[0:$urandom_range(0, frame.octets.size()-2)];
-      end else begin
+      end else if (!cut_short) begin
         add_trailer(frame.octets);
       end
 

@@ -96,28 +96,26 @@ package parser_ref_pkg;
       return -1;
     endfunction
 
-    // Read one BER length at pos
-    function int read_length();
+    // Read one BER length at pos, every octet of it inside its parent
+    function int read_length(int parent_end);
       byte unsigned first;
+      int extra;
       if (pos >= count) return REASON_TRUNCATED;
+      if (pos >= parent_end) return REASON_BAD_LENGTH;
       first = octets[pos++];
       if (first < 8'h80) begin
         length_value = first;
         return REASON_OK;
       end
-      if (first == 8'h81) begin
+      if (first != 8'h81 && first != 8'h82) return REASON_UNSUPPORTED_LENGTH;
+      extra = first == 8'h81 ? 1 : 2;
+      length_value = 0;
+      for (int k = 0; k < extra; k++) begin
         if (pos >= count) return REASON_TRUNCATED;
-        length_value = octets[pos++];
-        return REASON_OK;
+        if (pos >= parent_end) return REASON_BAD_LENGTH;
+        length_value = (length_value << 8) | int'(octets[pos++]);
       end
-      if (first == 8'h82) begin
-        if (pos >= count) return REASON_TRUNCATED;
-        length_value = int'(octets[pos++]) << 8;
-        if (pos >= count) return REASON_TRUNCATED;
-        length_value = length_value | int'(octets[pos++]);
-        return REASON_OK;
-      end
-      return REASON_UNSUPPORTED_LENGTH;
+      return REASON_OK;
     endfunction
 
     // Walk the frame and return the first error in wire order
@@ -158,7 +156,7 @@ package parser_ref_pkg;
       if (pos >= count) return REASON_TRUNCATED;
       if (octets[pos] != 8'h61) return REASON_UNKNOWN_FIELD;
       pos++;
-      result = read_length();
+      result = read_length(apdu_end);
       if (result != REASON_OK) return result;
       pdu_end = pos + length_value;
       if (pdu_end != apdu_end) return REASON_BAD_LENGTH;
@@ -176,7 +174,7 @@ package parser_ref_pkg;
           if (mandatory(skipped)) return REASON_MISSING_FIELD;
         end
         pos++;
-        result = read_length();
+        result = read_length(pdu_end);
         if (result != REASON_OK) return result;
         child_end = pos + length_value;
         if (child_end > pdu_end) return REASON_BAD_LENGTH;
