@@ -205,7 +205,7 @@ Timing
 The walker loop runs from the state register through the decode of octet
 A, the role of octet B, the decode of octet B and the next-state multiplexer.
 It contains no adder and no wide comparison. Generic synthesis with Yosys
-gives 29 gate levels on it. The distance updates contain one 17-bit
+gives 31 gate levels on it. The distance updates contain one 17-bit
 decrement after a two-way multiplexer. The descriptor path in t0 + 1
 contains one 17-bit comparison, the reason priority, the field masking and
 the two XOR trees of the hashes.
