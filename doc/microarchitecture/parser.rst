@@ -251,7 +251,8 @@ signal.
      - The directed frames, then shorter runs of every test above in one
        simulation, for one-line RTL faults
 
-Every test starts traffic while ready is low, so its first frames are
+You run them with ``python3 dv/run_tests.py --bench parser``. Every test
+starts traffic while ready is low, so its first frames are
 ignored. The tests pass with 100% line and branch coverage of the parser
 RTL.
 
