@@ -245,7 +245,8 @@ followed by two octets (big-endian). An unsigned integer has 1 to 5 content
 octets, and 5 only when the first is 0x00. Its value is the big-endian content
 read as unsigned (the low 32 bits for 5 octets). A boolean has exactly one
 content octet and is true when that octet is not zero. Tags are single
-octets.
+octets. Long-form lengths need not be minimal (0x81 0x05 is accepted), and
+integers of 1 to 4 octets may carry leading zero octets.
 
 Rejection
 ~~~~~~~~~
@@ -283,8 +284,10 @@ whatever else was found. A frame of more than 65,535 octets is a MAC_ERROR.
 A frame that ends inside a TLV of the goosePdu is TRUNCATED unless an earlier
 error was found. A header Length below 8, or of exactly 8, is found at the
 Length octets, ahead of a truncation later in the header. A TLV header octet
-that lies beyond its parent's end gives BAD_LENGTH when it was received, and
-TRUNCATED when the frame ended first. Note that the APDU end lying beyond the received octets
+that lies at or beyond its parent's end gives BAD_LENGTH when it was
+received, ahead of any check of its value, and TRUNCATED when the frame ended
+first. A child that ends beyond the goosePdu is BAD_LENGTH even when its
+content size is also wrong. Note that the APDU end lying beyond the received octets
 therefore shows as TRUNCATED.
 
 Matching
