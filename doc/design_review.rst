@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who had only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
-against the requirements added two cases (rows 10 and 11). Every fix below is
+against the requirements added two cases (rows 10 and 11), and the queue
+design added row 12. Every fix below is
 part of the specification in :doc:`interface`.
 
 The last column names the test or run that covers the case. A name in the
@@ -96,3 +97,14 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - Both booleans are optional and read as false when absent. The order
        check still applies to fields that are present.
      - Pending
+   * - 12
+     - Two queue banks could not keep up with one storm. When every
+       subscription lapses together and the publishers return ahead of the
+       sweeper, records arrive at up to 25 per 9 cycles for about 540 cycles,
+       against two bank writes per cycle less the head reads, so the staging
+       FIFO would need several hundred entries. Found while the queue was
+       designed.
+     - Medium
+     - Four banks of 512 records, record i in bank i mod 4, with a 16-entry
+       staging FIFO whose occupancy is bounded at 11 and asserted.
+     - ``corner/corner_storm``, ``corner/corner_queue_overflow``
