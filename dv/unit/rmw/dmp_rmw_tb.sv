@@ -123,6 +123,7 @@ module dmp_rmw_tb;
   int unsigned                   late_count;
   int unsigned                   clear_count;
   int unsigned                   sweep_count;
+  int unsigned                   sweep_meet_count;
   int unsigned                   forward_count     [          1:4];
   longint                        last_write_s0     [SUBSCRIPTIONS];
   int unsigned                   host_count;
@@ -201,6 +202,7 @@ module dmp_rmw_tb;
     item.token.cmd.config_word.conf_rev = conf_rev;
     item.token.cmd.config_word.sim_mode = sim_mode;
     item.token.cmd.config_word.sup_enable = sup_enable;
+    item.token.cmd.config_word.reserved = 6'($urandom);
     item.token.cmd.clear_state = clear;
     return item;
   endfunction
@@ -261,7 +263,9 @@ module dmp_rmw_tb;
         default: begin
           item.token.desc.goose_ok = 1'b0;
           item.token.desc.parse_reason = dmp_reason_e'(5'($urandom_range(10, 17)));
-          item.hit = 1'b0;
+
+          // The parser reason wins even if the table claims a hit
+          item.hit = 1'($urandom);
           item.sub_id = SUB_W'($urandom);
         end
       endcase
@@ -486,6 +490,11 @@ module dmp_rmw_tb;
              s0
              ));
       end
+    end
+
+    // A sweeper alarm in the S5 cycle of its own subscription
+    if (sweep_valid_now && expect_item.flag_needed && expect_item.flag_sub == sweep_sub_now) begin
+      sweep_meet_count++;
     end
 
     // Flag lookup one cycle ahead of S5
@@ -1024,6 +1033,7 @@ module dmp_rmw_tb;
              tokens_issued, host_count, sweep_count, late_count, clear_count, reset_count);
     $display("writers at S0 distance 1..4: %0d %0d %0d %0d", forward_count[1], forward_count[2],
              forward_count[3], forward_count[4]);
+    $display("sweeper alarms in the S5 cycle of their subscription: %0d", sweep_meet_count);
     for (int reason = 0; reason < NUM_REASONS; reason++) begin
       reason_name = dmp_reason_e'(reason);
       if (reason_count[reason] > 0)
