@@ -571,7 +571,8 @@ registers hold the command's outputs (fields a command does not produce read
      - none
 
 STATE_RESET clears state_valid, the armed bit and the alarm flag of the
-subscription and writes no record. A CONFIG_WRITE with ``CLEAR_STATE`` set
+subscription and writes no record. Its st_num, sq_num and deadline keep their
+values and read back unchanged. A CONFIG_WRITE with ``CLEAR_STATE`` set
 does the same in the same token, so a change of sim_mode, conf_rev or
 sup_enable takes effect between two frames. An outstanding alarm then gets no
 CLEAR. Config words are not cleared by reset, so write the config of a
