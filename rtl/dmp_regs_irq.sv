@@ -19,11 +19,16 @@ module dmp_regs_irq
     output logic                     irq
 );
 
-  logic             level_reached;
-  logic             age_valid_q;
-  logic [TOD_W-1:0] age_ns_q;
-  logic             age_reached;
-  logic [INT_W-1:0] sticky_q;
+  localparam int unsigned AGE_LOW_W = APB_DATA_W;
+  localparam int unsigned AGE_HIGH_W = TOD_W - AGE_LOW_W;
+
+  logic                  level_reached;
+  logic                  age_valid_q;
+  logic [   AGE_LOW_W:0] age_low_q;
+  logic [AGE_HIGH_W-1:0] age_high_q;
+  logic                  age_borrow;
+  logic                  age_reached;
+  logic [     INT_W-1:0] sticky_q;
 
   // Queue level source
   assign level_reached = (queue_level != '0) && (queue_level >= queue_threshold);
@@ -37,11 +42,18 @@ module dmp_regs_irq
     end
   end
 
+  // Subtract the halves apart and apply the low borrow at the compare, which
+  // keeps a 64-bit carry chain off the path from the tod_ns port
   always_ff @(posedge clk) begin
-    age_ns_q <= tod_ns - head_timestamp;
+    age_low_q  <= {1'b0, tod_ns[AGE_LOW_W-1:0]} - {1'b0, head_timestamp[AGE_LOW_W-1:0]};
+    age_high_q <= tod_ns[TOD_W-1:AGE_LOW_W] - head_timestamp[TOD_W-1:AGE_LOW_W];
   end
 
-  assign age_reached = age_valid_q && (age_ns_q >= TOD_W'(queue_age_limit));
+  // Compare the age with the limit, the high half of the age being zero
+  // exactly when the high difference equals the borrow
+  assign age_borrow = age_low_q[AGE_LOW_W];
+  assign age_reached = age_valid_q && ((age_high_q != AGE_HIGH_W'(age_borrow))
+      || (age_low_q[AGE_LOW_W-1:0] >= queue_age_limit));
 
   // Sticky sources, a new event wins over a clear
   always_ff @(posedge clk or negedge rst_n) begin
