@@ -102,25 +102,19 @@ endif
 formal:
 	bash dv/formal/run.sh
 
-# Line and branch coverage of rtl/ over the whole regression
+# Line and branch coverage of rtl/ and the test plan's cover points over the whole regression
 coverage:
 	@rm -rf build/coverage
 	@mkdir -p build/coverage
 	$(PYTHON) dv/run_tests.py --coverage || echo "coverage: the regression failed, coverage is reported anyway" > build/coverage/failed
 	verilator_coverage --write build/coverage/merged.dat build/coverage/tests/*.dat
 	verilator_coverage --write-info build/coverage/merged.info build/coverage/merged.dat
-	@awk -F'[:,]' ' \
-	  /^SF:/ { keep = ($$2 ~ /(^|\/)rtl\//) } \
-	  keep && /^DA:/ { lines++; if ($$3 > 0) lines_hit++ } \
-	  keep && /^BRDA:/ { branches++; if ($$5 != "-" && $$5 > 0) branches_hit++ } \
-	  END { \
-	    if (lines == 0) { print "coverage: no rtl/ lines in the coverage data"; exit 1 } \
-	    printf "coverage: rtl/ lines %d of %d (%.1f%%)\n", lines_hit, lines, 100 * lines_hit / lines; \
-	    if (branches == 0) print "coverage: no rtl/ branches in the coverage data"; \
-	    else printf "coverage: rtl/ branches %d of %d (%.1f%%)\n", branches_hit, branches, 100 * branches_hit / branches } \
-	  ' build/coverage/merged.info
 	verilator_coverage --annotate build/coverage/annotated --annotate-min 1 build/coverage/merged.dat
-	@if [ -f build/coverage/failed ]; then cat build/coverage/failed; exit 1; fi
+	@status=0; \
+	$(PYTHON) dv/coverage_check.py --info build/coverage/merged.info --data build/coverage/merged.dat \
+	  --exclusions dv/coverage_exclusions.txt --minimum 90 || status=1; \
+	if [ -f build/coverage/failed ]; then cat build/coverage/failed; status=1; fi; \
+	exit $$status
 
 synth:
 	bash syn/synth.sh

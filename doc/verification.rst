@@ -294,6 +294,157 @@ from the listed seeds.
      - 12.9 us
      - 15 us or less
 
+Coverage
+--------
+
+``make coverage`` builds every bench with line and user coverage, runs the
+whole regression once and merges the data of all tests. It then checks the
+figures below and fails when one of them misses its target. It also fails
+when the regression failed (the figures are still printed), when a data file
+is missing or holds a line that cannot be parsed, and when an exclusion has no
+reason or matches nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Figure
+     - Counted over
+     - Target
+   * - RTL lines
+     - Source lines of ``rtl/`` with a statement
+     - 90%
+   * - RTL branches
+     - Arms of every ``if``, ``else if``, ``case`` and ``?:`` in ``rtl/``.
+       An arm counts as hit when any instance in any bench took it
+     - 90%
+   * - Cover points
+     - Every bin of the test-plan covergroups below
+     - Each hit at least once
+
+The results are placed in ``build/coverage``: ``merged.dat`` holds the merged
+Verilator data, ``merged.info`` the same in lcov form for ``genhtml``, and
+``annotated/`` the sources with their counts, where ``%00`` marks a point that
+was never hit. The check itself is ``dv/coverage_check.py``, which you can run
+again on these files without rerunning the tests.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups of the class ``dmp_coverage`` in
+``dv/tb/dmp_coverage.svh``. The scoreboard calls it just before and just after
+each model step and for every verdict it compares, so every point is sampled
+from the reference model's view and never from the design. The class works
+out the sweeper decision of each cycle from the state the model holds before
+its step, because the model does not keep it. It then fails the test if the
+model raised a different sweeper record, so that no sweeper point is counted
+on a wrong premise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``verdict_cg``
+     - Every verdict compared at a port
+     - Every reason on every port (cross), forward, drop and copy to host,
+       hit and miss, slot wait S0 - (t0 + 2) of 0 to 8 cycles
+   * - ``class_cg``
+     - Every frame that matched, at S5
+     - The nine classes and checks from INITIAL to NDSCOM, stNum ahead across
+       the wrap (NEW_EVENT and MISSED), stNum 0 after 0xFFFFFFFF taken as the
+       same, stNum behind across the wrap (STALE), sqNum ahead across the wrap
+       (RETRANSMISSION), sqNum 0 after 0xFFFFFFFF (DUPLICATE)
+   * - ``adjacent_cg``
+     - Every frame that matched, at S5
+     - The previous frame of the subscription had its S0 1, 2, 3 or 4 cycles
+       earlier (on another port, as the slots imply), and a pair with the host
+       slot between them
+   * - ``refresh_cg``
+     - Every refreshing frame, at S5
+     - Alarm flag set (CLEAR), late (ALARM and CLEAR), rearmed on time and
+       first arming, each with the config's sup_enable clear and set, and TAL
+       0 and 0xFFFFFFFF
+   * - ``sweep_cg``
+     - Every sweeper decision
+     - ALARM with its record, ALARM with the record gated off by the stored
+       sup_enable, a frame and a state-writing command at S5 in the ALARM
+       cycle
+   * - ``cancel_cg``
+     - Every sweeper decision that the write window cancels
+     - A refreshing frame, a STATE_RESET and a CONFIG_WRITE with
+       ``CLEAR_STATE``, each at S5 in c - 3, c - 2 and c - 1. A decision
+       counts when the subscription had lapsed before or after the write
+   * - ``command_cg``
+     - Every command token, at S5
+     - Opcodes 1 to 9, CONFIG_WRITE with and without ``CLEAR_STATE``, slot
+       wait of 0 to 8 cycles
+   * - ``neighbor_cg``
+     - Every command and frame token, at S5
+     - A frame at S0 one cycle before and one cycle after a command, with the
+       command's key (ENTRY_WRITE, STASH_WRITE, LOOKUP) or its subscription
+       (CONFIG_WRITE, CONFIG_READ, STATE_READ, STATE_RESET)
+   * - ``event_cg``
+     - Records, APB writes and verdicts
+     - A record dropped on a full queue, a pop of an empty queue, a ``CMD``
+       write refused for its opcode, a verdict whose reason has the reserved
+       action 3
+   * - ``irq_cg``
+     - Every cycle with ``irq`` high
+     - Each of the five sources set, known and enabled
+   * - ``overrun_cg``
+     - Every frame that breaks the tap rule
+     - Each port
+   * - ``reset_cg``
+     - Every reset after ``ready``
+     - Frames in flight, a command pending, records in the queue
+   * - ``time_cg``
+     - Every cycle in which ``tod_ns`` jumps by more than 1 us or goes back
+     - Forward, forward past half the compare range (2^53 ns), backward
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one a line with its
+reason. ``point`` excludes cover points by name as the check prints them, and
+``line`` excludes one ``rtl/`` line with every branch that starts on it.
+There are none at present.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from one run of ``make coverage`` over the 43 tests of
+the regression, which took about 2.5 minutes with ``DMP_JOBS=3``. All 43
+tests passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Figure
+     - Measured
+     - Target
+   * - RTL lines
+     - 1,319 of 1,332 (99.0%)
+     - 90%
+   * - RTL branches
+     - 537 of 538 (99.8%)
+     - 90%
+   * - Cover points
+     - 283 of 286
+     - 286 of 286
+
+``make coverage`` therefore fails on three cover points that no test reaches
+yet:
+
+* ``command_cg.opcode_cp.entry_read`` and ``command_cg.opcode_cp.stash_read``.
+  No top-level or corner test issues ENTRY_READ or STASH_READ, although
+  ``env.host.entry_read`` exists.
+* ``reset_cg.records_cp.records_queued``. No test resets the block while the
+  event queue holds a record.
+
 Interpretations
 ---------------
 

@@ -1,7 +1,10 @@
 // Scoreboard against the reference model
 
+`include "dmp_coverage.svh"
+
 class dmp_scoreboard;
   dmp_ref_model model;
+  dmp_coverage  coverage;
   localparam int LATENCY_WINDOW = 8;
 
   // Verdict figures
@@ -31,6 +34,7 @@ class dmp_scoreboard;
 
   function new(dmp_ref_model model);
     this.model = model;
+    coverage = new(model);
     trace = $test$plusargs("TRACE");
     latency_min = 1 << 30;
     latency_max = -1;
@@ -106,6 +110,7 @@ class dmp_scoreboard;
       return;
     end
     reason_checked[verdict.reason]++;
+    coverage.verdict_checked(verdict);
     if (trace)
       $display(
           "[%0d] verdict port %0d tlast %0d S5 %0d %s sub %0d action %0d",
@@ -190,7 +195,9 @@ class dmp_scoreboard;
     else if (obs.prdata != 0) fail(c, $sformatf("prdata 0x%08h outside a read access", obs.prdata));
     if (obs.rst_n) check_irq(c, obs);
     else irq_expected.delete();
+    coverage.before_step(c, obs);
     model.step(c, obs);
+    coverage.after_step(c, obs);
 
     // Outputs held low in reset and for two cycles after
     if (!obs.rst_n || c < model.reset_rise + RESET_SYNC_CYCLES) begin
