@@ -261,7 +261,9 @@ Test plan
        the first cycle out of reset, a frame starting in that cycle, frames
        starting one cycle before and in the cycle ``ready`` rises, a staging
        write before ``ready``, config words kept across reset, a one-cycle
-       reset pulse, and a command written in the cycle ``ready`` rises
+       reset pulse, a command written in the cycle ``ready`` rises, and a
+       reset with a sweeper ALARM record in the queue, after which the queue
+       reads empty
      - None
    * - ``top_supervision_basic``
      - Sweeper ALARM then frame CLEAR, a late refresh, a refresh in the
@@ -269,6 +271,16 @@ Test plan
        supervision disabled, a state reset of an alarmed subscription, TAL
        at 0 and at its maximum, and a 1 ms lapse at the nominal rate
      - Alarm lateness after T + TAL
+   * - ``top_host_reads``
+     - ENTRY_READ of both slots of one bucket in each way and STASH_READ of
+       three stash entries, valid and invalid, with noise in the location
+       fields the command ignores. Places never written since initialization,
+       and places written before a reset, read as zeros. Pops of the empty
+       queue after initialization and after it drained. A frame at S5 one
+       cycle after the sweeper ALARM of its subscription, repeating the
+       counters of the lapsed frame, and sweeper visits with now exactly 1 and
+       2 units past the deadline
+     - None
 
 Results
 -------

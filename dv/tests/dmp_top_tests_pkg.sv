@@ -104,6 +104,7 @@ package dmp_top_tests_pkg;
   `include "top_host_rewrite.svh"
   `include "top_reset_mid_traffic.svh"
   `include "top_supervision_basic.svh"
+  `include "top_host_reads.svh"
 
   function automatic dmp_top_test create_test(string name, dmp_env env);
     case (name)
@@ -133,6 +134,10 @@ package dmp_top_tests_pkg;
       end
       "top_supervision_basic": begin
         top_supervision_basic test = new(env);
+        return test;
+      end
+      "top_host_reads": begin
+        top_host_reads test = new(env);
         return test;
       end
       default: return null;

@@ -2,6 +2,7 @@
 
 class top_reset_mid_traffic extends dmp_top_test;
   localparam int SUBS = 12;
+  localparam int LAPSE_SUB = 40;
 
   bit running;
   bit [31:0] sq[SUBS];
@@ -24,6 +25,26 @@ class top_reset_mid_traffic extends dmp_top_test;
     end
   endtask
 
+  // Read one register and compare it with the expected value and with the model
+  task expect_read(bit [11:0] offset, bit [31:0] expected, string what);
+    bit [31:0] data;
+    env.host.read(offset, data);
+    if (data != expected)
+      dmp_report::error(env.host.last_access, $sformatf(
+                        "%s: 0x%03h reads 0x%08h, expected 0x%08h", what, offset, data, expected));
+    if (env.scoreboard.predicted_addr != offset || env.scoreboard.predicted_known != '1)
+      dmp_report::error(env.host.last_access, $sformatf(
+                        "%s: the model gives no prediction for 0x%03h", what, offset));
+    else if (env.scoreboard.predicted_value != expected)
+      dmp_report::error(env.host.last_access, $sformatf(
+                        "%s: the model predicts 0x%08h at 0x%03h, the test 0x%08h",
+                        what,
+                        env.scoreboard.predicted_value,
+                        offset,
+                        expected
+                        ));
+  endtask
+
   // Release rst_n and return in the first cycle with rst_n high
   task pulse_reset(int cycles);
     env.reset(cycles);
@@ -32,6 +53,10 @@ class top_reset_mid_traffic extends dmp_top_test;
 
   task body();
     bit [31:0] data;
+    bit [31:0] head;
+    longint visit;
+    octets_t octets;
+    dmp_tap_job lapse;
     bit error;
     longint rise;
     longint ready_cycle;
@@ -119,5 +144,31 @@ class top_reset_mid_traffic extends dmp_top_test;
       env.used_subs[sub] = 1'b1;
     end
     env.reader.enabled = 1'b1;
+    env.wait_verdicts();
+
+    // A TAL-0 subscription lapses while the reader is stalled, then reset with its record queued
+    env.reader.drain(env.model);
+    env.reader.stalled = 1'b1;
+    while (env.reader.polling) env.wait_cycles(1);
+    env.add_subscription(subscription_key(LAPSE_SUB), LAPSE_SUB, 32'(LAPSE_SUB));
+    octets = goose(subscription_key(LAPSE_SUB), 32'd1, 32'd0, 32'(LAPSE_SUB), 32'd0);
+    lapse  = env.send(LAPSE_SUB % NUM_PORTS, octets, env.vif.cycle + 10);
+    env.wait_verdicts();
+    visit = next_visit(LAPSE_SUB, lapse.tlast_cycle + 100);
+    env.wait_until(visit + 10);
+    expect_read(REG_QUEUE_LEVEL, 32'd1, "record before reset");
+    head = {1'b1, 13'h0, SOURCE_SWEEPER, RECORD_ALARM, 6'h0, 10'(LAPSE_SUB)};
+    expect_read(REG_QUEUE_HEAD_INFO, head, "record before reset");
+    $display("[%0d] reset asserted with a record in the queue", env.vif.cycle);
+    pulse_reset(4);
+    env.wait_ready();
+
+    // The queue comes out of reset empty
+    expect_read(REG_QUEUE_LEVEL, 32'h0, "queue after reset");
+    expect_read(REG_QUEUE_HEAD_INFO, 32'h0, "queue after reset");
+    expect_read(REG_QUEUE_HEAD_TS_LO, 32'h0, "queue after reset");
+    expect_read(REG_QUEUE_HEAD_TS_HI, 32'h0, "queue after reset");
+    expect_read(REG_QUEUE_DROP_COUNT, 32'h0, "queue after reset");
+    env.reader.stalled = 1'b0;
   endtask
 endclass
