@@ -23,6 +23,9 @@ PNR_TOP ?= dmp_slot_scheduler
 PNR_PARAMS ?=
 PNR_CORE ?=
 PNR_STAGE ?= finish
+# Core utilization in percent and placement density, for units with large macros
+PNR_UTILIZATION ?=
+PNR_DENSITY ?=
 
 # Yosys abc can hang on a long TMPDIR or an unset TERM
 export TMPDIR := /tmp
@@ -124,11 +127,11 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p build/pnr
 	$(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) \
+	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) DMP_UTILIZATION=$(PNR_UTILIZATION) DMP_DENSITY=$(PNR_DENSITY) \
 	  $(PNR_STAGE)
 	@if [ "$(PNR_STAGE)" != finish ]; then echo "pnr: stopped after $(PNR_STAGE), no sign-off check"; exit 0; fi; \
 	$(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) \
+	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) DMP_UTILIZATION=$(PNR_UTILIZATION) DMP_DENSITY=$(PNR_DENSITY) \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl run | grep '^pnr:\|^Group\|^---\|^[a-z_]* *-\?[0-9.]*$$'
 
 clean:

@@ -20,7 +20,8 @@ module dmp_verdict
 );
 
   // A result leaves S9 in cycle t0 + 11 + w and waits 8 - w cycles here
-  localparam int unsigned EQUALIZE_BASE = 8;
+  localparam int unsigned SHARED_STAGES = 10;
+  localparam int unsigned EQUALIZE_BASE = VERDICT_LATENCY - PARSE_CYCLES - SHARED_STAGES - 1;
 
   typedef struct packed {
     dmp_action_e      action;

@@ -51,8 +51,8 @@ ifneq ($(DMP_CORE),)
 export DIE_AREA = 0 0 $(shell echo $$(($(DMP_CORE) + 40))) $(shell echo $$(($(DMP_CORE) + 40)))
 export CORE_AREA = 20 20 $(shell echo $$(($(DMP_CORE) + 20))) $(shell echo $$(($(DMP_CORE) + 20)))
 else
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = $(or $(DMP_UTILIZATION),40)
 export CORE_MARGIN = 20
 endif
-export PLACE_DENSITY ?= 0.6
+export PLACE_DENSITY = $(or $(DMP_DENSITY),0.6)
 export MACRO_PLACE_HALO = 20 20

@@ -161,9 +161,9 @@ level bits are not stored.
 
 * QUEUE_LEVEL is computed from ``queue_regs_level`` and ``QUEUE_THRESHOLD``
   in the same cycle. A threshold of 0 behaves as 1.
-* QUEUE_AGE uses a registered 64-bit difference, ``tod_ns`` minus the head
-  timestamp, taken modulo 2^64 and compared unsigned with
-  ``QUEUE_AGE_LIMIT``. The bit therefore lags ``tod_ns`` and the head by one
+* QUEUE_AGE uses the difference of ``tod_ns`` minus the head timestamp,
+  registered as two 32-bit halves with the low borrow applied at the compare,
+  taken modulo 2^64 and compared unsigned with ``QUEUE_AGE_LIMIT``. The bit therefore lags ``tod_ns`` and the head by one
   cycle. A backward step of ``tod_ns`` below the head timestamp gives a very
   large age and sets the bit.
 * The head fields (``QUEUE_HEAD_INFO``, ``QUEUE_HEAD_TS_LO`` and ``_HI``)
