@@ -616,8 +616,9 @@ Registers
 ---------
 
 Addresses are byte offsets. Reset values are given in hexadecimal. RW fields
-honor ``pstrb``. A write to a read-only register is ignored. Unlisted bits
-read 0.
+honor ``pstrb``. A write to a read-only register is ignored, and a
+write-only register (``CTRL``, ``QUEUE_POP``) reads 0. Unlisted bits read
+0.
 
 .. list-table::
    :header-rows: 1
