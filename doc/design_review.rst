@@ -30,7 +30,7 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - A refreshing frame that finds the flag set always clears it and writes
        CLEAR. Any token that writes supervision state cancels the sweeper
        decision in flight for that subscription.
-     - ``corner/corner_review``
+     - ``corner/corner_review``, ``corner/corner_model_cases`` and the pipeline model of ``make model``
    * - 2
      - A CLEAR could carry an earlier timestamp than its ALARM, when a late
        frame was still in flight while the sweeper raised ALARM.
@@ -63,7 +63,7 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - High
      - S5 is the single decision point. It reads the flag flops directly and
        forwards from the S6, S7 and S8 registers.
-     - Pending
+     - ``top/top_adjacent_slots``, ``corner/corner_model_cases``, the forwarding proof of ``make formal`` and the pipeline model of ``make model``
    * - 7
      - A later frame processed first looked late, because slot order can put
        it up to 8 cycles ahead of an earlier frame of the same subscription.
@@ -75,7 +75,7 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - Host commands could starve when every port slot held a descriptor.
      - Low
      - The slot period is 9 and slot 8 belongs to the host.
-     - Pending
+     - ``top/top_line_rate`` (command latency at the tap-rule limit)
    * - 9
      - The event queue could not hold one storm of 1,024 ALARMs and their
        1,024 CLEARs.
@@ -89,14 +89,14 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - High
      - Every subscription is timed and its flag set on a lapse. The
        supervision enable only gates the records.
-     - Pending
+     - ``corner/corner_review``, ``corner/corner_model_cases``
    * - 11
      - GOOSE frames that omit the simulation or ndsCom booleans (both DEFAULT
        FALSE) were rejected as missing a field.
      - High
      - Both booleans are optional and read as false when absent. The order
        check still applies to fields that are present.
-     - Pending
+     - ``corner/corner_optional_fields``, ``corner/corner_pcap_tshark``
    * - 12
      - Two queue banks could not keep up with one storm. When every
        subscription lapses together and the publishers return ahead of the
