@@ -519,6 +519,31 @@ module parser_tb;
       drive_frame(frame);
     end
 
+    // goosePdu lengths off by a few octets, cut right after the length octets
+    for (int form = 0; form < 3; form++) begin
+      for (int delta = -1; delta <= 2; delta++) begin
+        for (int extra = 0; extra < 4; extra++) begin
+          parser_frame frame = new();
+          octet_q_t whole;
+          int pdu_start;
+          int length_size;
+          int body_size;
+          if (delta == 0) continue;
+          generator.draw_header();
+          generator.draw_children();
+          generator.pdu_form = form;
+          whole = generator.serialize(-1, -1, 8'h61, 16'h88B8, 16'h88B8);
+          pdu_start = generator.header_octets + 8;
+          length_size = parser_frame_gen::length_octets(whole[pdu_start+1]);
+          body_size = int'({whole[generator.header_octets+2], whole[generator.header_octets+3]})
+              - 8 - 1 - length_size;
+          whole = generator.serialize(-1, body_size + delta, 8'h61, 16'h88B8, 16'h88B8);
+          frame.octets = whole[0:pdu_start+length_size+extra];
+          drive_frame(frame);
+        end
+      end
+    end
+
     // Frames at the length limit and one octet over
     send_sized(65535, 0);
     send_sized(65534, 0);
