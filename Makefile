@@ -14,7 +14,7 @@ SRAM_LIBRARY = -y $(SRAM_MODELS) -v $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral
 PYTHON ?= python3
 
 # Units whose mutants run in CI, named as in dv/mutants/mutants.tsv
-MUTANT_UNITS :=
+MUTANT_UNITS := dmp_frame_parser dmp_parser_walker dmp_slot_scheduler dmp_table_hash dmp_match_table dmp_state_rmw dmp_supervision dmp_verdict dmp_event_queue dmp_regs dmp_regs_irq dmp_regs_pkg dmp_init_ctrl
 
 # Unit or reduced-size top taken through the layout flow, with its top
 # parameters as name value pairs, its square core side in um (empty to follow
@@ -121,6 +121,11 @@ coverage:
 
 synth:
 	bash syn/synth.sh
+
+# Reset from X and one top-level test on the synthesized netlist
+.PHONY: gates
+gates:
+	bash syn/gates.sh
 
 # Layout of one unit or a reduced-size top with the stock flow
 pnr:

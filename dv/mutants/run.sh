@@ -59,15 +59,10 @@ if [ "$baseline_failed" -ne 0 ]; then
   exit 1
 fi
 
-killed=0
-survived=0
-waived=0
-no_build=0
-timed_out=0
-gone=0
-total=0
-while IFS=$'\t' read -r id unit class file line old new test waiver; do
-  total=$((total + 1))
+# Apply one mutant to its own copy, build its bench and run its test
+run_one() {
+  local id unit class file line old new test waiver copy statuses result
+  IFS=$'\t' read -r id unit class file line old new test waiver <<< "$1"
   copy="$work/$id"
   copy_tree "$copy"
 
@@ -84,36 +79,55 @@ while IFS=$'\t' read -r id unit class file line old new test waiver; do
           substr(text, start + length(ENVIRON["OLD"]))
         for (i = 1; i <= NR; i++) print lines[i] > FILENAME ".mutant"
       }' "$copy/$file"; then
-    echo "$id  GONE       $file:$line  the line is no longer in the file"
-    gone=$((gone + 1))
+    printf '%s  %-9s  %s:%s  %s\n' "$id" "GONE" "$file" "$line" "the line is no longer in the file" \
+      > "$work/$id.result"
     rm -rf "$copy"
-    continue
+    return
   fi
   mv "$copy/$file.mutant" "$copy/$file"
 
-  # Build the bench from the copy and run the test
-  (cd "$copy" && "$python" dv/run_tests.py --bench "${test%%/*}" --test "${test#*/}" \
+  (cd "$copy" && DMP_JOBS=1 "$python" dv/run_tests.py --bench "${test%%/*}" --test "${test#*/}" \
     > ../"$id.log" 2>&1)
   statuses=$(cut -f1 "$copy/build/logs/results.tsv" 2>/dev/null | sort -u | tr '\n' ' ')
   case "$statuses" in
-    *"BUILD FAILED"*) result="NO BUILD"; no_build=$((no_build + 1)) ;;
-    *FAIL*) result="KILLED"; killed=$((killed + 1)) ;;
-    *TIMEOUT*) result="TIMEOUT"; timed_out=$((timed_out + 1)) ;;
-    "PASS ")
-      if [ -n "$waiver" ]; then
-        result="WAIVED"
-        waived=$((waived + 1))
-      else
-        result="SURVIVED"
-        survived=$((survived + 1))
-      fi
-      ;;
-    *) result="NO RESULT"; no_build=$((no_build + 1)) ;;
+    *"BUILD FAILED"*) result="NO BUILD" ;;
+    *FAIL*) result="KILLED" ;;
+    *TIMEOUT*) result="TIMEOUT" ;;
+    "PASS ") if [ -n "$waiver" ]; then result="WAIVED"; else result="SURVIVED"; fi ;;
+    *) result="NO RESULT" ;;
   esac
-  printf '%s  %-9s  %s:%s  %s  (%s)\n' "$id" "$result" "$file" "$line" "$test" "$new"
+  printf '%s  %-9s  %s:%s  %s  (%s)\n' "$id" "$result" "$file" "$line" "$test" "$new" \
+    > "$work/$id.result"
+  cat "$work/$id.result"
   [ "$result" = "KILLED" ] && [ -z "${KEEP_MUTANTS:-}" ] && rm -rf "$copy"
-done <<< "$rows"
+  return 0
+}
 
+# Run the mutants a few at a time
+jobs=${DMP_JOBS:-$(nproc)}
+rm -f "$work"/*.result
+while IFS= read -r row; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
+  run_one "$row" &
+done <<< "$rows"
+wait
+
+# Count the outcomes
+results=$(cat "$work"/*.result)
+count() { printf '%s\n' "$results" | awk -v what="$1" '$2 " " $3 ~ "^" what' | wc -l; }
+total=$(printf '%s\n' "$results" | grep -c .)
+killed=$(count KILLED)
+survived=$(count SURVIVED)
+waived=$(count WAIVED)
+no_build=$(( $(count "NO BUILD") + $(count "NO RESULT") ))
+timed_out=$(count TIMEOUT)
+gone=$(count GONE)
+if [ "$total" -ne "$(printf '%s\n' "$rows" | grep -c .)" ]; then
+  echo "mutants: a mutant run left no result"
+  no_build=$((no_build + 1))
+fi
+echo "mutants: results"
+printf '%s\n' "$results" | sort
 echo "mutants: $total run, $killed killed, $survived survived, $waived waived," \
   "$no_build did not build, $timed_out timed out, $gone lines gone"
 status=0
