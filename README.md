@@ -58,6 +58,7 @@ with one core clock of 80 MHz.
 | `make model` | Murphi models (needs the Debian package `rumur`) |
 | `make synth` | Yosys synthesis and OpenSTA timing at 80 MHz, slow and fast corners |
 | `make pnr` | OpenROAD flow for one unit (`PNR_TOP`) |
+| `make gates` | The synthesized netlist leaves reset from X in Icarus and passes `top_smoke` in Verilator |
 
 `bash .ci/run` installs what it needs and runs lint, elab, test and mutants.
 
@@ -77,6 +78,7 @@ customer's figures.
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction) | `make formal` |
 | Murphi message and pipeline models | no error | no error, 2.9 and 0.8 million states | `make model` |
 | Whole design at 80 MHz, before layout | no negative setup slack | +2.65 ns worst setup slack (slow corner), 105,765 cells, 22 SRAM macros, 2.04 mm² logic, 3.24 mm² macros | `make synth` |
+| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes | `make gates` |
 | Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 5,530 cells, +3.25 ns setup, +0.18 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
 
 `make synth` times the netlist without wires. The whole design is past the
