@@ -4,6 +4,23 @@
 // feed reset pins by design
 lint_off -rule SYNCASYNCNET -file "*dmp_reset_sync.sv"
 
+// The two-port macros are used with port A writing and port B reading, so the
+// read data of port A is left open
+lint_off -rule PINCONNECTEMPTY -file "*dmp_sram_macro_2p.sv"
+
+// The top bits of the last macro tile are padding that is never written
+lint_off -rule UNUSEDSIGNAL -file "*dmp_sram_tiles_*.sv" -match "*padded_read_data*"
+
 // The PDK's SRAM simulation models are read only for the macro build and are
-// not ours to change
-lint_off -file "*/sg13g2_sram/verilog/*"
+// not ours to change. Their timing checks are ignored by Verilator anyway.
+lint_off -rule SPECIFYIGN
+lint_off -rule UNUSEDSIGNAL -file "*RM_IHPSG13_*"
+lint_off -rule UNUSEDPARAM -file "*RM_IHPSG13_*"
+lint_off -rule BLKSEQ -file "*RM_IHPSG13_*"
+lint_off -rule EOFNEWLINE -file "*RM_IHPSG13_*"
+lint_off -rule WIDTHTRUNC -file "*RM_IHPSG13_*"
+
+// The file waiver above misses one of the macro models, so its unused access
+// and notifier signals are also waived by message
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*ACCESS'"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'notifier'"
