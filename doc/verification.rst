@@ -285,7 +285,7 @@ Test plan
 Results
 -------
 
-All seven top-level tests pass on the current RTL, each in a few seconds, and
+All eight top-level tests pass on the current RTL, each in a few seconds, and
 also with seeds 10 to 24 in place of the listed ones. The figures below come
 from the listed seeds.
 
@@ -427,9 +427,9 @@ There are none at present.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` over the 43 tests of
-the regression, which took about 2.5 minutes with ``DMP_JOBS=3``. All 43
-tests passed.
+The figures below come from one run of ``make coverage`` over the 44 tests of
+the regression, inside ``.ci/run``, which took under 2 minutes. All 44 tests
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -439,23 +439,16 @@ tests passed.
      - Measured
      - Target
    * - RTL lines
-     - 1,319 of 1,332 (99.0%)
+     - 1,321 of 1,332 (99.2%)
      - 90%
    * - RTL branches
-     - 537 of 538 (99.8%)
+     - 538 of 538 (100%)
      - 90%
    * - Cover points
-     - 283 of 286
+     - 286 of 286
      - 286 of 286
 
-``make coverage`` therefore fails on three cover points that no test reaches
-yet:
-
-* ``command_cg.opcode_cp.entry_read`` and ``command_cg.opcode_cp.stash_read``.
-  No top-level or corner test issues ENTRY_READ or STASH_READ, although
-  ``env.host.entry_read`` exists.
-* ``reset_cg.records_cp.records_queued``. No test resets the block while the
-  event queue holds a record.
+No exclusion is used.
 
 Interpretations
 ---------------
