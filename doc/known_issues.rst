@@ -33,7 +33,9 @@ Weaknesses
 ----------
 
 * Two of the 30 mutants are waived as equivalent. ``m012`` writes a default
-  that every field assignment below it overrides. ``m001`` captures the APB
+  that every field assignment below it overrides, and
+  ``dv/mutants/equiv.sh m012 dmp_match_table -G BUCKETS=2 -G STASH_ENTRIES=2``
+  proves it equivalent with eqy at a reduced table size. ``m001`` captures the APB
   read data in every cycle instead of only while ``psel`` is high, which is
   observable only for an access phase without a setup phase, and APB4 forbids
   that. eqy cannot prove ``m001`` equivalent, because it has no model of the
