@@ -19,8 +19,21 @@ Targets and sign-off steps
   macros after ``make synth``, well past the 40,000 cells up to which the
   layout flow is run whole, so ``make pnr`` takes one unit at a time
   (``PNR_TOP``). The frame parser and the state stage are the units laid out
-  so far. The setup slack that ``make synth`` reports for the whole design is
+  so far, and the other units are not laid out yet. The setup slack that ``make synth`` reports for the whole design is
   measured without wires.
+* The state stage layout misses its setup target after two attempts. The best
+  run (``make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45``)
+  routes every net with no DRC violation and +0.02 ns of hold slack, but has
+  -1.44 ns of setup slack at the slow corner from the ``table_rmw_token_s3``
+  input to a config SRAM pin, and -0.54 ns to the ``rmw_sup_update_s5``
+  output. Both paths cross the unit boundary, where the SDC budgets 30 percent
+  of the period on the far side. In the full design the input comes from a
+  flop of the match table and the output feeds supervision. Paths between
+  flops inside the unit have +2.85 ns. The fix is to drive the config and
+  state addresses from a register inside the state stage and to register the
+  supervision update before it leaves the unit, which moves the decision
+  timing and must go through the forwarding proof and the Murphi pipeline
+  model again.
 * The state stage needs a core utilization of 20 percent and a placement
   density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
   six SRAM macros. At the default of 40 percent global routing stopped on

@@ -3,6 +3,14 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
+# Time with the parasitics extracted from the routed layout
+set spef_file $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef_file]} {
+  puts "pnr: no extracted parasitics in 6_final.spef"
+  exit 1
+}
+read_spef $spef_file
+
 set failures 0
 
 # Check that every signal net has wires

@@ -79,7 +79,8 @@ customer's figures.
 | Murphi message and pipeline models | no error | no error, 2.9 and 0.8 million states | `make model` |
 | Whole design at 80 MHz, before layout | no negative setup slack | +2.65 ns worst setup slack (slow corner), 105,765 cells, 22 SRAM macros, 2.04 mm² logic, 3.24 mm² macros | `make synth` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes | `make gates` |
-| Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 5,530 cells, +3.25 ns setup, +0.18 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
+| Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 5,530 cells, +1.06 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
+| State stage layout at 80 MHz | routed, no DRC, no negative slack | not met: routed with 0 DRC and +0.02 ns hold, but -1.44 ns setup from a unit input to a config SRAM pin and -0.54 ns to a unit output under the unit's port budgets, +2.85 ns between flops | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
 
 `make synth` times the netlist without wires. The whole design is past the
 size at which the layout flow is run whole, so `make pnr` lays out one unit
