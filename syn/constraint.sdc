@@ -9,21 +9,45 @@ create_clock -name core_clk -period $clk_period [get_ports $clock_port]
 set_clock_uncertainty -setup 0.25 [get_clocks core_clk]
 
 # Port delays
-# The switch logic on the far side of every port is given 30 percent of the
-# period. The minimum delays model a flop there with 0.3 ns clock-to-output
-# and a hold time that its own clock-to-output covers. tod_ns is driven by the
-# counter of the switch's 1588 clock in the same clock domain, so its real delay
-# is well under this budget. It is held to the common budget all the same, so
-# the arithmetic on it needs no port register and no one-cycle compensation.
+# Ports of the top face the switch, whose logic beyond the port is given 30
+# percent of the period. In a unit layout every other port faces another unit,
+# and both ends of such a boundary are given half the period, so the two sides
+# of any path between units add up to one period. The minimum delays model a
+# flop on the far side with 0.3 ns clock-to-output and a hold time that its own
+# clock-to-output covers. tod_ns is driven by the counter of the switch's 1588
+# clock in the same clock domain, so its real delay is well under this budget.
+# It is held to the common budget all the same, so the arithmetic on it needs
+# no port register and no one-cycle compensation.
+set switch_ports {
+  tod_ns tap_tvalid tap_tdata tap_tkeep tap_tlast tap_tuser
+  verdict_valid verdict_action verdict_reason verdict_hit verdict_sub_id verdict_timestamp
+  ready psel penable pwrite paddr pwdata pstrb pprot prdata pready pslverr irq
+}
+set switch_budget [expr {0.3 * $clk_period}]
+set unit_budget [expr {0.5 * $clk_period}]
+
+proc port_budget {port} {
+  global switch_ports switch_budget unit_budget
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} base
+  if {[lsearch -exact $switch_ports $base] >= 0} {
+    return $switch_budget
+  }
+  return $unit_budget
+}
+
 set data_inputs [delete_from_list [all_inputs] [get_ports [list $clock_port $reset_port]]]
+foreach port $data_inputs {
+  set_input_delay -clock core_clk -max [port_budget $port] $port
+  set_input_delay -clock core_clk -min 0.3 $port
+}
 if {[llength $data_inputs] > 0} {
-  set_input_delay -clock core_clk -max [expr {0.3 * $clk_period}] $data_inputs
-  set_input_delay -clock core_clk -min 0.3 $data_inputs
   set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
   group_path -name input -from $data_inputs
 }
-set_output_delay -clock core_clk -max [expr {0.3 * $clk_period}] [all_outputs]
-set_output_delay -clock core_clk -min 0.0 [all_outputs]
+foreach port [all_outputs] {
+  set_output_delay -clock core_clk -max [port_budget $port] $port
+  set_output_delay -clock core_clk -min 0.0 $port
+}
 set_load 0.02 [all_outputs]
 
 # Reset
