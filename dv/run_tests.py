@@ -16,7 +16,7 @@ from concurrent.futures import ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-BUILD = Path("build")
+BUILD = Path(os.environ.get("DMP_BUILD", "build"))
 LOGS = BUILD / "logs"
 COVERAGE = BUILD / "coverage" / "tests"
 
