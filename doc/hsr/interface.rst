@@ -351,10 +351,13 @@ Ordering
 --------
 
 The engine works in periods of 12 cycles. A token uses one even cycle of the
-period in the order A-head, B-head, A-end, B-end, I-end and maintenance, and
-the odd cycles carry the table write-backs. The period starts in the cycle in
-which ``ready`` rises. Each port holds one pending descriptor of each kind,
-which waits 0 to 11 cycles for its slot.
+period in the order A-head (k = 0), B-head (1), A-end (2), B-end (3), I-end (4)
+and maintenance (5), and the odd cycles carry the table write-backs. If
+``ready`` rises in cycle R, the slots of kind k are the cycles
+R + 12n + 2k. A descriptor whose beat is in cycle t takes the first slot of
+its kind at or after cycle t + 4, so it waits w = 0 to 11 cycles, and the
+tokens are decided in the order of their slots. Each port holds one pending
+descriptor of each kind.
 
 Every table change happens in token order at one decision stage. A token sees
 the effect of every token taken before it, including the one taken two
@@ -365,6 +368,13 @@ one after the other, and exactly one of them is the first copy.
 The head token's outcome (the flags it set and whether it inserted, and into
 which way) is kept per port for the end token of the same frame, so that a
 MAC error or a bad tag takes back exactly what that frame's head token did.
+
+A ``SEQ_COUNTER`` write is taken into the counter in the next maintenance
+slot. Which frame from I takes the written value is defined only when no
+enabled frame from I is in flight, so write it at least 24 cycles after
+``ENABLE`` went to 0. A flush takes the SRAM for 1,024 cycles, and a token
+decided during it is handled as disabled (reason ``DISABLED``). Only frames
+that started before ``ENABLE`` went to 0 can meet a flush in this way.
 
 Runt frames
 ~~~~~~~~~~~
