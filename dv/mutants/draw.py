@@ -243,9 +243,9 @@ def candidates(path, unit):
     return found
 
 
-def rtl_files():
+def rtl_files(file_list):
     files = []
-    for word in Path("rtl/dmp.f").read_text().split():
+    for word in Path(file_list).read_text().split():
         if word.endswith((".sv", ".v")) and not word.startswith(("+", "-")):
             files.append(Path(word))
     return files
@@ -271,7 +271,7 @@ def write_table(rows):
             table.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
-def builds(candidate, new_code, top):
+def builds(candidate, new_code, top, file_list):
     """Check with a Verilator lint run that the mutated design still elaborates."""
     with tempfile.TemporaryDirectory() as work:
         shutil.copytree("rtl", Path(work) / "rtl")
@@ -281,7 +281,7 @@ def builds(candidate, new_code, top):
         lines[candidate["line"] - 1] = original.replace(candidate["code"], new_code, 1)
         target.write_text("".join(lines))
         result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
-                                 "-Wno-style", "--top-module", top, "-f", "rtl/dmp.f"],
+                                 "-Wno-style", "--top-module", top, "-f", file_list],
                                 cwd=work, capture_output=True, text=True)
         return result.returncode == 0
 
@@ -293,6 +293,7 @@ def main():
     parser.add_argument("--units", nargs="*", help="draw only from these units")
     parser.add_argument("--seed", default="durant-map", help="seed of the random stream")
     parser.add_argument("--top", default="dmp_top", help="top module for the build check")
+    parser.add_argument("--list", default="rtl/dmp.f", help="RTL file list of that top")
     parser.add_argument("--dry-run", action="store_true", help="print the rows only")
     args = parser.parse_args()
 
@@ -315,7 +316,7 @@ def main():
 
     # Collect candidate lines
     pool = []
-    for path in rtl_files():
+    for path in rtl_files(args.list):
         if path.stem in wanted and path.exists():
             pool += [c for c in candidates(path, path.stem) if (c["file"], c["text"]) not in taken]
     count = args.count if args.count is not None else args.total - len(rows)
@@ -344,7 +345,7 @@ def main():
             for operator in shuffled(operators, place):
                 spots = [new for name, new in candidate["options"] if name == operator]
                 choice = next((new for new in shuffled(spots, f"{place}/{operator}")
-                               if builds(candidate, new, args.top)), None)
+                               if builds(candidate, new, args.top, args.list)), None)
                 if choice:
                     break
             if not choice:
