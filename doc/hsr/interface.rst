@@ -163,7 +163,19 @@ The tap rule: the beats that complete two head descriptors of one port must
 be at least 12 cycles apart, and so must the ``tap_tlast`` beats of one port.
 A 1 Gb/s MAC meets the rule, because even a one-octet fragment takes 168 ns
 on the wire with preamble and gap. A frame that breaks it loses that verdict,
-increments the port's overrun counter and sets ``IRQ_STATUS.OVERRUN``.
+increments the port's overrun counter and sets ``IRQ_STATUS.OVERRUN``. The
+spacing is measured from the last descriptor of that kind that was kept, so a
+dropped descriptor does not restart it. A frame that ends on its SeqNr beat
+and breaks both rules counts two overruns.
+
+The head descriptor is made on the tap beat that holds octet 17 + V, before
+the parser can know where the frame ends. With ``FCS_PRESENT`` set, a runt
+whose SeqNr octets turn out to be its FCS still gets a head verdict, and its
+end token finds a bad tag and takes the head token's flags back. Header
+fields are read from the octets as they arrive, and an octet that the frame
+never reached reads as 0. A DA is link-local or supervision only when all six
+of its octets arrived. N counts at most 4,095 octets, and the LSDU size of a
+frame from I is taken modulo 4,096.
 
 ``ENABLE``, the mode and ``CUT_THROUGH`` apply to a verdict as they stand in
 the cycle of the beat that starts it (the SeqNr beat for a head verdict,
