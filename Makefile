@@ -6,6 +6,8 @@ SHELL := /bin/bash
 
 TOP := dmp_top
 RTL_LIST := rtl/dmp.f
+HSR_TOP := dmp_hsr_top
+HSR_LIST := rtl/hsr/dmp_hsr.f
 MACRO_LIST := rtl/dmp_sram_macros.f
 WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 SRAM_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
@@ -47,6 +49,11 @@ lint-verilator:
 	@echo "lint: verilator -Wall, SRAM macros"
 	verilator --lint-only -Wall -DDMP_SRAM_MACROS --top-module $(TOP) $(WAIVERS) \
 	  -f $(RTL_LIST) -f $(MACRO_LIST) $(SRAM_LIBRARY)
+	@echo "lint: verilator -Wall, $(HSR_TOP), behavioral RAMs"
+	verilator --lint-only -Wall --top-module $(HSR_TOP) $(WAIVERS) -f $(HSR_LIST)
+	@echo "lint: verilator -Wall, $(HSR_TOP), SRAM macros"
+	verilator --lint-only -Wall -DDMP_SRAM_MACROS --top-module $(HSR_TOP) $(WAIVERS) \
+	  -f $(HSR_LIST) -f $(MACRO_LIST) $(SRAM_LIBRARY)
 
 lint-slang:
 	@echo "lint: slang, behavioral RAMs"
@@ -54,6 +61,11 @@ lint-slang:
 	@test -d "$(SRAM_MODELS)" || { echo "lint: SRAM models not found in $(SRAM_MODELS)"; exit 1; }
 	@echo "lint: slang, SRAM macros"
 	slang -q -Werror --top $(TOP) -DDMP_SRAM_MACROS -f $(RTL_LIST) -f $(MACRO_LIST) \
+	  $(SRAM_LIBRARY) --libext .v
+	@echo "lint: slang, $(HSR_TOP), behavioral RAMs"
+	slang -q -Werror --top $(HSR_TOP) -f $(HSR_LIST)
+	@echo "lint: slang, $(HSR_TOP), SRAM macros"
+	slang -q -Werror --top $(HSR_TOP) -DDMP_SRAM_MACROS -f $(HSR_LIST) -f $(MACRO_LIST) \
 	  $(SRAM_LIBRARY) --libext .v
 
 # Check Verible formatting of every SystemVerilog file
@@ -82,11 +94,17 @@ sw-check:
 	@mkdir -p build/sw
 	cc -O2 -Wall -Werror -o build/sw/dmp_regs_check sw/dmp_regs_check.c
 	build/sw/dmp_regs_check
+	cc -O2 -Wall -Werror -o build/sw/dmp_hsr_regs_check sw/dmp_hsr_regs_check.c
+	build/sw/dmp_hsr_regs_check
 
 elab:
 	@mkdir -p build/elab
 	@yosys -q -l build/elab/yosys.log -c syn/elab.tcl || \
 	  { grep -A4 "error:" build/elab/yosys.log | head -n 40; exit 1; }
+	@mkdir -p build/elab/$(HSR_TOP)
+	@DMP_ELAB_TOP=$(HSR_TOP) DMP_ELAB_LIST=$(HSR_LIST) \
+	  yosys -q -l build/elab/$(HSR_TOP)/yosys.log -c syn/elab.tcl || \
+	  { grep -A4 "error:" build/elab/$(HSR_TOP)/yosys.log | head -n 40; exit 1; }
 
 mutants:
 	bash dv/mutants/run.sh $(MUTANT_UNITS)
@@ -119,8 +137,11 @@ coverage:
 	if [ -f build/coverage/failed ]; then cat build/coverage/failed; status=1; fi; \
 	exit $$status
 
+# Top taken through synthesis, dmp_top or dmp_hsr_top
+SYNTH_TOP ?= dmp_top
+
 synth:
-	bash syn/synth.sh
+	SYNTH_TOP=$(SYNTH_TOP) bash syn/synth.sh
 
 # Reset from X and one top-level test on the synthesized netlist
 .PHONY: gates

@@ -10,8 +10,10 @@ export PLATFORM = ihp-sg13g2
 export DESIGN_NAME = $(DMP_TOP)
 export DESIGN_NICKNAME = $(DMP_TOP)
 
-# Sources from the RTL file lists, with the RAM wrappers mapped to SRAM macros
-DMP_LIST_WORDS := $(shell cat $(DMP_ROOT)/rtl/dmp.f $(DMP_ROOT)/rtl/dmp_sram_macros.f)
+# Sources from the RTL file lists, with the RAM wrappers mapped to SRAM macros.
+# The HSR/PRP engine and its units take their own list.
+DMP_RTL_LIST = $(if $(filter dmp_hsr_%,$(DMP_TOP)),rtl/hsr/dmp_hsr.f,rtl/dmp.f)
+DMP_LIST_WORDS := $(shell cat $(DMP_ROOT)/$(DMP_RTL_LIST) $(DMP_ROOT)/rtl/dmp_sram_macros.f)
 export VERILOG_FILES = $(addprefix $(DMP_ROOT)/,$(filter %.sv %.v,$(DMP_LIST_WORDS)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(DMP_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(DMP_LIST_WORDS))))
 export VERILOG_DEFINES = -DDMP_SRAM_MACROS

@@ -21,6 +21,9 @@ set_clock_uncertainty -setup 0.25 [get_clocks core_clk]
 set switch_ports {
   tod_ns tap_tvalid tap_tdata tap_tkeep tap_tlast tap_tuser
   verdict_valid verdict_action verdict_reason verdict_hit verdict_sub_id verdict_timestamp
+  verdict_head_valid verdict_head_forward verdict_head_reason
+  verdict_end_valid verdict_end_dest verdict_end_edit verdict_end_reason verdict_end_seq
+  verdict_end_lsdu_size
   ready psel penable pwrite paddr pwdata pstrb pprot prdata pready pslverr irq
 }
 set switch_budget [expr {0.3 * $clk_period}]

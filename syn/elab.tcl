@@ -1,9 +1,17 @@
 # Elaboration check
 
 set top dmp_top
+set list rtl/dmp.f
 set work build/elab
 
-yosys read_slang -f rtl/dmp.f --top $top
+# Another top and file list come from the environment
+if {[info exists ::env(DMP_ELAB_TOP)]} {
+  set top $::env(DMP_ELAB_TOP)
+  set list $::env(DMP_ELAB_LIST)
+  set work build/elab/$top
+}
+
+yosys read_slang -f $list --top $top
 yosys hierarchy -check -top $top
 
 # Find nets the frontend tied to x because nothing drives them

@@ -5,7 +5,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
 out=build/synth
-top=dmp_top
+top=${SYNTH_TOP:-dmp_top}
 
 # Yosys abc can hang on a long TMPDIR or an unset TERM
 export TMPDIR=/tmp TERM=xterm
