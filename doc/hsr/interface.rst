@@ -270,7 +270,9 @@ With ``CUT_THROUGH`` clear, or in PRP mode, the parser makes no head
 descriptor, so there is no head verdict. In HSR mode the end token then makes
 the head token's decision and flag updates as well (``OWN``, ``sent_b`` and
 ``seen_a``), so a frame with a MAC error or a bad tag is never forwarded, and
-the end verdict carries ``to_b`` together with ``to_i``. An end verdict that forwards to B keeps the tag on
+the end verdict carries ``to_b`` together with ``to_i``. Its reason is the one
+that the end verdict has with cut-through on, so it describes the copy to I: a
+frame forwarded to B but not delivered has reason ``DUPLICATE``. An end verdict that forwards to B keeps the tag on
 that copy and strips it on the copy to I (edit 1 applies to I only).
 
 The end token of a good tagged frame counts ``CntMultiA`` when ``seen_a`` was
