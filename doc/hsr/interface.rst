@@ -263,8 +263,8 @@ entry.
    * - Bad tag, or MAC error
      - as above, if the tag was complete
      - no destination, ``BAD_TAG`` or ``MAC_ERROR`` (MAC error wins), counts
-       ``CntErrorsA``, sets no flag, and takes back the flags its own head
-       token set, freeing the entry if that head token inserted it
+       ``CntErrorsA``, sets no flag, and takes back the flags that its own
+       head token changed from clear to set, in the entry of its key
 
 With ``CUT_THROUGH`` clear, or in PRP mode, the parser makes no head
 descriptor, so there is no head verdict. In HSR mode the end token then makes
@@ -283,7 +283,9 @@ still delivered.
 
 A frame from I takes the next SeqNr from the sequence counter in its end
 token and inserts {SA, SeqNr} with ``sent_a``, ``sent_b``, ``delivered`` and
-``own`` set. Its end verdict sends it to A and B with edit 2, the SeqNr and
+``own`` set, or sets those flags in the entry when the key is already there
+(an errored ring frame whose SeqNr was corrupted into the next own SeqNr can
+have made it). Its end verdict sends it to A and B with edit 2, the SeqNr and
 the LSDU size N + 6 - 14 - V of the tagged frame. The switch writes path
 NetId ``OPTIONS.NET_ID`` with LanId 0 on A and 1 on B. A link-local frame from
 I goes to A and B with no edit, reason ``LINK_LOCAL``, and takes no SeqNr. An
@@ -383,6 +385,12 @@ one after the other, and exactly one of them is the first copy.
 The head token's outcome (the flags it set and whether it inserted, and into
 which way) is kept per port for the end token of the same frame, so that a
 MAC error or a bad tag takes back exactly what that frame's head token did.
+
+An end token looks its key up again and does not rely on what its head token
+found. A good end token that misses, because the entry left the table after
+its head token, inserts the entry with the flags that it sets. A take-back
+clears only the flags that the head token changed from clear to set, and an
+entry with no flag left is free.
 
 A ``SEQ_COUNTER`` write is taken into the counter in the next maintenance
 slot. Which frame from I takes the written value is defined only when no
