@@ -117,7 +117,8 @@ field by 4 octets (V = 4, else V = 0). The engine does not look past one
 802.1Q tag.
 
 HSR tag
-   Octets 12 + V and 13 + V are ``89 2F``. Octets 14 + V and 15 + V hold the
+   Octets 12 + V and 13 + V are ``89 2F``, which makes the frame HSR-tagged.
+   A frame that ends before octet 13 + V is untagged. Octets 14 + V and 15 + V hold the
    path (bits 15:12) and the LSDU size (bits 11:0), octets 16 + V and 17 + V the
    SeqNr, and octets 18 + V and 19 + V the encapsulated EtherType. The path is
    the NetId (bits 15:13) and the LanId (bit 12, 0 for A, 1 for B).
@@ -272,7 +273,11 @@ the head token's decision and flag updates as well (``OWN``, ``sent_b`` and
 ``seen_a``), so a frame with a MAC error or a bad tag is never forwarded, and
 the end verdict carries ``to_b`` together with ``to_i``. Its reason is the one
 that the end verdict has with cut-through on, so it describes the copy to I: a
-frame forwarded to B but not delivered has reason ``DUPLICATE``. An end verdict that forwards to B keeps the tag on
+frame forwarded to B but not delivered has reason ``DUPLICATE``. An end token makes
+the forward decision in the same way whenever its frame had no enabled head
+token: a runt (see "Runt frames"), a head descriptor lost to the tap rule, or
+a frame whose SeqNr beat came while ``ENABLE`` was 0 and whose ``tap_tlast``
+came after it was set. An end verdict that forwards to B keeps the tag on
 that copy and strips it on the copy to I (edit 1 applies to I only).
 
 The end token of a good tagged frame counts ``CntMultiA`` when ``seen_a`` was
@@ -341,6 +346,9 @@ An entry has the flags ``seen_a``, ``seen_b``, ``sent_a``, ``sent_b``,
 set. The stamp is bits 27:12 of a cycle counter that starts at 0 when ``ready``
 rises, so one unit is 4,096 cycles (51.2 us). An entry is expired when the
 current stamp minus its stamp, modulo 2^16, is at least ``FORGET_TIME``. An
+expired entry never matches, even before the sweeper frees it, so a copy
+that comes after its entry expired is taken as a first copy and inserted
+again. An
 entry's age counts from its insertion, and a hit changes only its flags.
 
 A token that misses inserts into the lowest free way, else the lowest expired
