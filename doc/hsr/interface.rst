@@ -140,6 +140,10 @@ LSDU size
    tshark's HSR and PRP dissectors check. An HSR-tagged frame that ends before
    the end of its SeqNr, or whose LSDU size is wrong, has a bad tag.
 
+An HSR-tagged frame is handled by the tag rules below whatever its DA, so
+the link-local rows apply to untagged frames only, and an HSR-tagged
+link-local frame from I is ``TAGGED_IN``.
+
 DA class
    ``01-15-4E-00-01-xx`` is supervision, ``01-80-C2-00-00-00`` to
    ``01-80-C2-00-00-0F`` is link-local, any other DA with bit 0 of its first
@@ -423,7 +427,8 @@ Registers
 ---------
 
 Addresses are byte offsets. Every access completes with no wait state once
-the core is out of reset. ``pslverr`` is raised for an unlisted or misaligned
+the core is out of reset. Bits that a register does not list read as 0 and
+are ignored on a write. ``pslverr`` is raised for an unlisted or misaligned
 offset, a write to a read-only register, and the cases listed with each
 register, and an access with ``pslverr`` changes nothing. ``pstrb`` must be
 ``4'hF`` for a write, else ``pslverr``.
@@ -482,12 +487,12 @@ register, and an access with ``pslverr`` changes nothing. ``pstrb`` must be
      - Write: [9:0] bucket, [16] ``READ``, [17] ``FLUSH``, one of the two set.
        Read: [9:0] bucket of the last read. ``READ`` before ``ready`` or while
        a read or a flush runs gets ``pslverr``. ``FLUSH`` before ``ready``,
-       while ``ENABLE`` is 1 or while a flush runs gets ``pslverr``.
+       while ``ENABLE`` is 1 or while a read or a flush runs gets ``pslverr``.
    * - 0x024
      - ``COUNT_CLEAR``
      - WO
      - Writing 1 to bit 0 clears every counter. A count of the same cycle is
-       lost.
+       lost. Reads return 0.
    * - 0x040 + 16w
      - ``TABLE_DATA``
      - RO

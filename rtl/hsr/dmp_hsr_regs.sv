@@ -273,7 +273,7 @@ module dmp_hsr_regs
           if (cmd_write.read && (!table_units_ready || read_busy_q || flush_busy)) begin
             access_error = 1'b1;
           end
-          if (cmd_write.flush && (!table_units_ready || ctrl_q.enable || flush_busy)) begin
+          if (cmd_write.flush && (!table_units_ready || ctrl_q.enable || flush_busy || read_busy_q)) begin
             access_error = 1'b1;
           end
         end
