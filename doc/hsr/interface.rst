@@ -368,9 +368,17 @@ entries included) counts ``CNT_LIVE_EVICT`` and sets
 counting.
 
 The sweeper visits bucket k, k + 1, ... in the maintenance slot of every
-period that carries no host read, frees every expired entry of the bucket and
-counts them as above. It visits every bucket within 1,024 periods (154 us),
-far inside half the stamp range, so the modulo compare is safe.
+period that carries no host read. On each visit it frees every expired entry
+of the bucket except the entries seen on one LAN only, of which it frees and
+counts the lowest way for each LAN, so that one decision adds at most one to
+``CntUniqueA`` and one to ``CntUniqueB``. The others stay until a later visit,
+which never matters for a match, because an expired entry never matches. The
+sweeper visits every bucket within 1,024 periods (154 us) that carry no host
+read, and frees a bucket's five entries within five visits, far inside half
+the stamp range, so the modulo compare is safe. Note that each host read
+takes one maintenance slot from the sweeper, so a host that reads the table
+without pause for seconds can let the age of an expired, unvisited entry wrap
+and make it match again.
 
 The one exception to duplicate discard that the standard allows: a source that
 reuses a SeqNr within ``FORGET_TIME`` has its frame taken as a duplicate.
