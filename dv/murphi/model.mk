@@ -1,7 +1,9 @@
-# Murphi models of the subscription protocol and the state pipeline
+# Murphi models of the subscription protocol and the state pipeline, and of
+# the HSR/PRP duplicate discard and its table pipeline
 
 MODEL_DIR := dv/murphi
 MODEL_BUILD := build/murphi
+MODEL_HSR_BUILD := build/murphi_hsr
 MODEL_RUN := bash $(MODEL_DIR)/run_model.sh
 VARIANT_RUN := MODEL_THREADS=1 $(MODEL_RUN)
 
@@ -36,13 +38,45 @@ define model_variants
 	  "frame matches no row of the class table" SAME_IS_EQUAL true
 endef
 
-.PHONY: model model-protocol model-pipeline model-variants
+define model_hsr
+	@$(MODEL_RUN) $(MODEL_DIR)/dmp_hsr_protocol.m $(MODEL_HSR_BUILD) dmp_hsr_protocol pass
+	@$(MODEL_RUN) $(MODEL_DIR)/dmp_hsr_pipeline.m $(MODEL_HSR_BUILD) dmp_hsr_pipeline pass
+	@$(MODEL_RUN) $(MODEL_DIR)/dmp_hsr_pipeline.m $(MODEL_HSR_BUILD) dmp_hsr_pipeline_store_forward \
+	  pass CUT_THROUGH false
+endef
+
+define model_hsr_variants
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_hsr_protocol.m $(MODEL_HSR_BUILD) hsr_protocol_take_back_off \
+	  "first copy not forwarded" TAKE_BACK false
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_hsr_protocol.m $(MODEL_HSR_BUILD) hsr_protocol_free_if_inserted \
+	  "own frame forwarded" FREE_IF_INSERTED true
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_hsr_protocol.m $(MODEL_HSR_BUILD) hsr_protocol_delivered_ignored \
+	  "frame delivered twice" DELIVERED_CHECKED false
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_hsr_protocol.m $(MODEL_HSR_BUILD) hsr_protocol_late_head_acts \
+	  "first copy not forwarded" LATE_HEAD_IDLE false
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_hsr_protocol.m $(MODEL_HSR_BUILD) hsr_protocol_end_miss_unexpected \
+	  "end token misses the entry of its head token" END_INSERTS_AGAIN false
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_hsr_pipeline.m $(MODEL_HSR_BUILD) hsr_pipeline_forwarding_off \
+	  "decision stage uses a bucket read older than a write" FORWARDING false
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_hsr_pipeline.m $(MODEL_HSR_BUILD) hsr_pipeline_take_back_off \
+	  "first copy not forwarded" TAKE_BACK false
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_hsr_pipeline.m $(MODEL_HSR_BUILD) hsr_pipeline_free_by_way \
+	  "frame forwarded twice in one direction" FREE_BY_WAY true
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_hsr_pipeline.m $(MODEL_HSR_BUILD) hsr_pipeline_delivered_ignored \
+	  "frame delivered twice" DELIVERED_CHECKED false
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_hsr_pipeline.m $(MODEL_HSR_BUILD) hsr_pipeline_late_head_acts \
+	  "first copy not forwarded" LATE_HEAD_IDLE false
+endef
+
+.PHONY: model model-protocol model-pipeline model-variants model-hsr
 
 # Run one model at a time, each on two threads
 model:
 	$(model_protocol)
 	$(model_pipeline)
 	$(model_variants)
+	$(model_hsr)
+	$(model_hsr_variants)
 	@echo "model: all runs passed"
 
 model-protocol:
@@ -53,3 +87,7 @@ model-pipeline:
 
 model-variants:
 	$(model_variants)
+
+model-hsr:
+	$(model_hsr)
+	$(model_hsr_variants)
