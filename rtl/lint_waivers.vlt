@@ -24,3 +24,7 @@ lint_off -rule WIDTHTRUNC -file "*RM_IHPSG13_*"
 // and notifier signals are also waived by message
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*ACCESS'"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'notifier'"
+
+// The HSR/PRP initialization pass length is kept in the package for the
+// testbench, while the table counts its own buckets
+lint_off -rule UNUSEDPARAM -file "*dmp_hsr_pkg.sv" -match "*INIT_CYCLES*"

@@ -8,7 +8,6 @@ package dmp_hsr_pkg;
   localparam int unsigned PORT_A = 0;
   localparam int unsigned PORT_B = 1;
   localparam int unsigned PORT_I = 2;
-  localparam int unsigned PORT_W = 2;
   localparam int unsigned TAP_DATA_W = 16;
   localparam int unsigned TAP_KEEP_W = 2;
 
