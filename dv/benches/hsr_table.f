@@ -1,0 +1,12 @@
+// Duplicate table unit bench
+--top-module dmp_hsr_table_tb
++incdir+dv/hsr/unit/table
+rtl/hsr/dmp_hsr_pkg.sv
+rtl/ram/dmp_ram_1p.sv
+rtl/hsr/dmp_hsr_head_outcome.sv
+rtl/hsr/dmp_hsr_table_control.sv
+rtl/hsr/dmp_hsr_table_decide.sv
+rtl/hsr/dmp_hsr_dup_table.sv
+dv/hsr/checkers/dmp_hsr_dup_table_checker.sv
+dv/hsr/unit/table/dmp_hsr_table_reference_pkg.sv
+dv/hsr/unit/table/dmp_hsr_table_tb.sv
