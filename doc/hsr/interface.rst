@@ -518,7 +518,7 @@ copies the bucket as the table holds it after every token decided before it.
 ``TABLE_DATA``, when ``IRQ_STATUS.READ_DONE`` is set.
 
 A flush clears every bucket, one per cycle, in 1,024 cycles. ``STATUS.FLUSH_BUSY``
-is high for 1,026 cycles from the cycle after the write, which covers the
+is high for 1,026 cycles, which covers the
 last write-backs in the pipeline. Its end sets ``IRQ_STATUS.FLUSH_DONE``. A write of
 ``ENABLE`` = 0 is always accepted, and the tokens of frames already started
 with ``ENABLE`` = 1 finish as enabled tokens.
