@@ -74,9 +74,9 @@ module dmp_top
   // Supervision
   logic                                                   rmw_sup_lookup_valid_s4;
   logic              [            SUB_W-1:0]              rmw_sup_lookup_sub_id_s4;
-  logic                                                   sup_rmw_flag_s5;
-  logic                                                   rmw_sup_update_valid_s5;
-  dmp_sup_update_t                                        rmw_sup_update_s5;
+  logic                                                   sup_rmw_flag_s6;
+  logic                                                   rmw_sup_update_valid_s7;
+  dmp_sup_update_t                                        rmw_sup_update_s7;
 
   // Event queue
   logic              [RECORDS_PER_CYCLE-1:0]              sup_queue_valid;
@@ -164,9 +164,9 @@ module dmp_top
       .table_rmw_token_s3         (table_rmw_token_s3),
       .rmw_sup_lookup_valid_s4    (rmw_sup_lookup_valid_s4),
       .rmw_sup_lookup_sub_id_s4   (rmw_sup_lookup_sub_id_s4),
-      .sup_rmw_flag_s5            (sup_rmw_flag_s5),
-      .rmw_sup_update_valid_s5    (rmw_sup_update_valid_s5),
-      .rmw_sup_update_s5          (rmw_sup_update_s5),
+      .sup_rmw_flag_s6            (sup_rmw_flag_s6),
+      .rmw_sup_update_valid_s7    (rmw_sup_update_valid_s7),
+      .rmw_sup_update_s7          (rmw_sup_update_s7),
       .rmw_verdict_result_valid_s9(rmw_verdict_result_valid_s9),
       .rmw_verdict_result_s9      (rmw_verdict_result_s9),
       .rmw_regs_result_valid      (rmw_regs_result_valid),
@@ -184,9 +184,9 @@ module dmp_top
       .tod_ns                  (tod_ns),
       .rmw_sup_lookup_valid_s4 (rmw_sup_lookup_valid_s4),
       .rmw_sup_lookup_sub_id_s4(rmw_sup_lookup_sub_id_s4),
-      .sup_rmw_flag_s5         (sup_rmw_flag_s5),
-      .rmw_sup_update_valid_s5 (rmw_sup_update_valid_s5),
-      .rmw_sup_update_s5       (rmw_sup_update_s5),
+      .sup_rmw_flag_s6         (sup_rmw_flag_s6),
+      .rmw_sup_update_valid_s7 (rmw_sup_update_valid_s7),
+      .rmw_sup_update_s7       (rmw_sup_update_s7),
       .sup_queue_valid         (sup_queue_valid),
       .sup_queue_record        (sup_queue_record)
   );

@@ -10,53 +10,70 @@ module dmp_supervision_checker
     input logic                                    rst_n,
     input logic                                    init_sup_ready,
     input logic            [            TOD_W-1:0] tod_ns,
-    input logic                                    sup_rmw_flag_s5,
-    input logic                                    rmw_sup_update_valid_s5,
-    input dmp_sup_update_t                         rmw_sup_update_s5,
+    input logic                                    sup_rmw_flag_s6,
+    input logic                                    rmw_sup_update_valid_s7,
+    input dmp_sup_update_t                         rmw_sup_update_s7,
     input logic            [RECORDS_PER_CYCLE-1:0] sup_queue_valid,
     input dmp_record_t     [RECORDS_PER_CYCLE-1:0] sup_queue_record,
     input logic            [    SUBSCRIPTIONS-1:0] alarm_flag_q,
     input logic                                    lookup_valid_s5,
     input logic            [            SUB_W-1:0] lookup_sub_id_s5,
+    input logic                                    write_valid_s8,
+    input logic            [            SUB_W-1:0] write_sub_id_s8,
     input logic            [            SUB_W-1:0] sweep_index_q,
     input logic            [            SUB_W-1:0] sweep_index_sw2,
-    input logic                                    sweep_raise_sw2,
-    input logic                                    sweep_cancel_sw2,
+    input logic                                    sweep_forward_sw2,
+    input logic                                    sweep_confirm_sw4,
+    input logic            [            SUB_W-1:0] sweep_index_sw4,
     input logic                                    deadline_write_enable,
     input logic            [  DEADLINE_ADDR_W-1:0] deadline_write_address
 );
 
-  logic [SUBSCRIPTIONS-1:0] expected_flag_q;
-  logic                     expected_flag_s5;
-  logic                     ready_q;
-  logic [        SUB_W-1:0] sweep_previous_q;
-  logic [        SUB_W-1:0] sweep_next_index;
-  logic                     sweep_steps;
-  logic [              1:0] collision_q;
-  logic [        SUB_W-1:0] collision_index_q  [2];
-  logic                     collision_decided;
-  logic                     records_share_time;
-  logic                     records_in_place;
-  logic                     frame_alarm_paired;
+  // The token at S5 in cycle s reads its flag in s + 1. The flops hold that
+  // flag in s + 3, once the sweeper decision of s and the tokens before s
+  // have acted, and while no token at S5 in s - 3 to s - 1 wrote the entry.
+  localparam int unsigned FLAG_SETTLE = 3;
 
-  // Keep the flags as the S5 decisions define them
+  logic                   ready_q;
+  logic [      SUB_W-1:0] sweep_previous_q;
+  logic [      SUB_W-1:0] sweep_next_index;
+  logic                   sweep_steps;
+  logic [            1:0] collision_q;
+  logic [      SUB_W-1:0] collision_index_q  [          2];
+  logic                   collision_decided;
+  logic [FLAG_SETTLE-1:0] lookup_valid_q;
+  logic [      SUB_W-1:0] lookup_sub_q       [FLAG_SETTLE];
+  logic [FLAG_SETTLE-1:0] lookup_written_q;
+  logic [FLAG_SETTLE-2:0] flag_seen_q;
+  logic                   flag_settled;
+  logic                   records_share_time;
+  logic                   records_in_place;
+  logic                   frame_alarm_paired;
+
+  // Follow each flag lookup until its flag settles in the flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expected_flag_q <= '0;
+      lookup_valid_q   <= '0;
+      lookup_written_q <= '0;
+      flag_seen_q      <= '0;
+      for (int stage = 0; stage < FLAG_SETTLE; stage++) lookup_sub_q[stage] <= '0;
     end else begin
-      for (int sub = 0; sub < SUBSCRIPTIONS; sub++) begin
-        if (rmw_sup_update_valid_s5 && rmw_sup_update_s5.flag_clear
-            && (rmw_sup_update_s5.sub_id == SUB_W'(sub))) begin
-          expected_flag_q[sub] <= 1'b0;
-        end else if (sweep_raise_sw2 && (sweep_index_sw2 == SUB_W'(sub))) begin
-          expected_flag_q[sub] <= 1'b1;
-        end
+      lookup_valid_q[0] <= lookup_valid_s5;
+      lookup_sub_q[0] <= lookup_sub_id_s5;
+      lookup_written_q[0] <= write_valid_s8 && (write_sub_id_s8 == lookup_sub_id_s5);
+      flag_seen_q[0] <= sup_rmw_flag_s6;
+      for (int stage = 1; stage < FLAG_SETTLE; stage++) begin
+        lookup_valid_q[stage] <= lookup_valid_q[stage-1];
+        lookup_sub_q[stage] <= lookup_sub_q[stage-1];
+        lookup_written_q[stage] <= lookup_written_q[stage-1]
+            || (write_valid_s8 && (write_sub_id_s8 == lookup_sub_q[stage-1]));
       end
+      flag_seen_q[FLAG_SETTLE-2] <= flag_seen_q[0];
     end
   end
 
-  assign expected_flag_s5 = expected_flag_q[lookup_sub_id_s5]
-      || (sweep_raise_sw2 && (sweep_index_sw2 == lookup_sub_id_s5));
+  assign flag_settled = !lookup_valid_q[FLAG_SETTLE-1] || lookup_written_q[FLAG_SETTLE-1]
+      || (flag_seen_q[FLAG_SETTLE-2] == alarm_flag_q[lookup_sub_q[FLAG_SETTLE-1]]);
 
   // Track reads that met a write of the same word
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,7 +98,7 @@ module dmp_supervision_checker
       : sweep_previous_q + 1'b1;
   assign sweep_steps = ready_q ? (sweep_index_q == sweep_next_index) : (sweep_index_q == '0);
   assign collision_decided = !collision_q[1] || (collision_index_q[1] != sweep_index_sw2)
-      || sweep_cancel_sw2;
+      || sweep_forward_sw2;
   assign records_share_time = (!sup_queue_valid[0] || !sup_queue_valid[1]
       || sup_queue_record[0].timestamp == sup_queue_record[1].timestamp)
       && (!sup_queue_valid[1] || !sup_queue_valid[2]
@@ -97,15 +114,15 @@ module dmp_supervision_checker
       && (!sup_queue_valid[RECORD_TOKEN_CLEAR]
       || (sup_queue_record[RECORD_TOKEN_CLEAR].record_type == RECORD_CLEAR
       && sup_queue_record[RECORD_TOKEN_CLEAR].source == SOURCE_FRAME));
-  assign frame_alarm_paired = !rmw_sup_update_valid_s5 || !rmw_sup_update_s5.record_alarm
-      || (rmw_sup_update_s5.record_clear && !rmw_sup_update_s5.flag_clear);
+  assign frame_alarm_paired = !rmw_sup_update_valid_s7 || !rmw_sup_update_s7.record_alarm
+      || (rmw_sup_update_s7.record_clear && !rmw_sup_update_s7.flag_clear);
 
 `ifdef FORMAL
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert (!sweep_raise_sw2 || !alarm_flag_q[sweep_index_sw2]);
-      assert (!lookup_valid_s5 || (sup_rmw_flag_s5 == expected_flag_s5));
+      assert (!sweep_confirm_sw4 || !alarm_flag_q[sweep_index_sw4]);
+      assert (flag_settled);
       assert (sweep_steps);
       assert (collision_decided);
       assert (records_share_time);
@@ -128,16 +145,15 @@ module dmp_supervision_checker
 
   no_alarm_while_flag_set :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      sweep_raise_sw2 |-> !alarm_flag_q[sweep_index_sw2]);
+      sweep_confirm_sw4 |-> !alarm_flag_q[sweep_index_sw4]);
 
-  flag_seen_at_s5 :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      lookup_valid_s5 |-> sup_rmw_flag_s5 == expected_flag_s5);
+  flag_seen_settles :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flag_settled);
 
   sweeper_never_stalls :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sweep_steps);
 
-  corrupted_read_cancelled :
+  corrupted_read_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) collision_decided);
 
   records_of_a_cycle_share_time :
@@ -195,18 +211,21 @@ bind dmp_supervision dmp_supervision_checker #(
     .rst_n                  (rst_n),
     .init_sup_ready         (init_sup_ready),
     .tod_ns                 (tod_ns),
-    .sup_rmw_flag_s5        (sup_rmw_flag_s5),
-    .rmw_sup_update_valid_s5(rmw_sup_update_valid_s5),
-    .rmw_sup_update_s5      (rmw_sup_update_s5),
+    .sup_rmw_flag_s6        (sup_rmw_flag_s6),
+    .rmw_sup_update_valid_s7(rmw_sup_update_valid_s7),
+    .rmw_sup_update_s7      (rmw_sup_update_s7),
     .sup_queue_valid        (sup_queue_valid),
     .sup_queue_record       (sup_queue_record),
     .alarm_flag_q           (alarm_flag_q),
     .lookup_valid_s5        (lookup_valid_s5),
     .lookup_sub_id_s5       (lookup_sub_id_s5),
+    .write_valid_s8         (write_s8.valid),
+    .write_sub_id_s8        (write_s8.sub_id),
     .sweep_index_q          (sweep_index_q),
     .sweep_index_sw2        (sweep_index_sw2),
-    .sweep_raise_sw2        (sweep_raise_sw2),
-    .sweep_cancel_sw2       (sweep_cancel_sw2),
+    .sweep_forward_sw2      (sweep_forward_sw2),
+    .sweep_confirm_sw4      (sweep_confirm_sw4),
+    .sweep_index_sw4        (sweep_index_sw4),
     .deadline_write_enable  (deadline_write_enable),
     .deadline_write_address (deadline_write_address)
 );

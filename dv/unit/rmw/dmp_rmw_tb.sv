@@ -9,6 +9,8 @@ module dmp_rmw_tb;
   localparam longint RESULT_STAGE_LAST = 9;
   localparam longint S3_DELAY = 3;
   localparam longint S5_DELAY = 5;
+  localparam longint UPDATE_DELAY = 2;
+  localparam longint FLAG_WINDOW = 3;
   localparam longint S9_DELAY = 9;
   localparam int unsigned DRAIN_CYCLES = 14;
   localparam int unsigned ERROR_PRINT_LIMIT = 20;
@@ -32,6 +34,11 @@ module dmp_rmw_tb;
     dmp_host_result_t result;
   } host_expect_t;
 
+  typedef struct {
+    longint          s0;
+    dmp_rmw_expect_t expect_item;
+  } update_expect_t;
+
   // Design under test and its inputs
   logic                          clk;
   logic                          rst_n;
@@ -41,9 +48,9 @@ module dmp_rmw_tb;
   dmp_match_token_t              table_rmw_token_s3;
   logic                          rmw_sup_lookup_valid_s4;
   logic              [SUB_W-1:0] rmw_sup_lookup_sub_id_s4;
-  logic                          sup_rmw_flag_s5;
-  logic                          rmw_sup_update_valid_s5;
-  dmp_sup_update_t               rmw_sup_update_s5;
+  logic                          sup_rmw_flag_s6;
+  logic                          rmw_sup_update_valid_s7;
+  dmp_sup_update_t               rmw_sup_update_s7;
   logic                          rmw_verdict_result_valid_s9;
   dmp_frame_result_t             rmw_verdict_result_s9;
   logic                          rmw_regs_result_valid;
@@ -67,9 +74,9 @@ module dmp_rmw_tb;
       .table_rmw_token_s3         (table_rmw_token_s3),
       .rmw_sup_lookup_valid_s4    (rmw_sup_lookup_valid_s4),
       .rmw_sup_lookup_sub_id_s4   (rmw_sup_lookup_sub_id_s4),
-      .sup_rmw_flag_s5            (sup_rmw_flag_s5),
-      .rmw_sup_update_valid_s5    (rmw_sup_update_valid_s5),
-      .rmw_sup_update_s5          (rmw_sup_update_s5),
+      .sup_rmw_flag_s6            (sup_rmw_flag_s6),
+      .rmw_sup_update_valid_s7    (rmw_sup_update_valid_s7),
+      .rmw_sup_update_s7          (rmw_sup_update_s7),
       .rmw_verdict_result_valid_s9(rmw_verdict_result_valid_s9),
       .rmw_verdict_result_s9      (rmw_verdict_result_s9),
       .rmw_regs_result_valid      (rmw_regs_result_valid),
@@ -83,14 +90,15 @@ module dmp_rmw_tb;
   longint                        cycle;
   longint                        cycle_limit;
   longint                        ready_cycle;
-  dmp_match_token_t              token_by_s0       [longint];
-  dmp_frame_result_t             verdict_expect    [longint];
-  host_expect_t                  host_expect       [            $];
+  dmp_match_token_t              token_by_s0        [longint];
+  dmp_frame_result_t             verdict_expect     [longint];
+  host_expect_t                  host_expect        [            $];
+  update_expect_t                update_expect      [longint];
   int                            host_latency;
-  item_t                         pending           [            $];
+  item_t                         pending            [            $];
 
   // Traffic mix
-  int unsigned                   active_subs       [            $];
+  int unsigned                   active_subs        [            $];
   int unsigned                   random_left;
   int unsigned                   load_permille;
   int unsigned                   host_permille;
@@ -100,8 +108,7 @@ module dmp_rmw_tb;
   int unsigned                   reset_per_100k;
   int unsigned                   reset_hold;
 
-  // Alarm flags as the supervision unit keeps them
-  bit                            flag_model        [SUBSCRIPTIONS];
+  // Sweeper alarms as the supervision unit raises them
   bit                            sweep_valid_now;
   int unsigned                   sweep_sub_now;
   bit                            sweep_valid_next;
@@ -115,17 +122,18 @@ module dmp_rmw_tb;
 
   // Next-cycle drive values
   dmp_match_token_t              next_token_s3;
-  logic                          next_flag_s5;
+  logic                          next_flag_s6;
 
   // Statistics
   int unsigned                   tokens_issued;
-  int unsigned                   reason_count      [  NUM_REASONS];
+  int unsigned                   reason_count       [  NUM_REASONS];
   int unsigned                   late_count;
   int unsigned                   clear_count;
   int unsigned                   sweep_count;
   int unsigned                   sweep_meet_count;
-  int unsigned                   forward_count     [          1:4];
-  longint                        last_write_s0     [SUBSCRIPTIONS];
+  int unsigned                   forward_count      [          1:4];
+  int unsigned                   flag_ignored_count;
+  longint                        last_write_s0      [SUBSCRIPTIONS];
   int unsigned                   host_count;
   int unsigned                   reset_count;
 
@@ -428,8 +436,11 @@ module dmp_rmw_tb;
     dmp_match_token_t item;
     longint s0;
     host_expect_t host_item;
+    update_expect_t update_item;
     int latency;
     int unsigned sub;
+    bit flag_before;
+    bit flag_ignored;
 
     // Sweeper decision of this cycle acts before the token at S5
     if (sweep_valid_now) begin
@@ -440,10 +451,22 @@ module dmp_rmw_tb;
     // Apply the token at S5 atomically
     s0 = cycle - S5_DELAY;
     expect_item = '{default: 0};
+    next_flag_s6 = 1'($urandom);
     if (token_by_s0.exists(s0)) begin
       item = token_by_s0[s0];
       token_by_s0.delete(s0);
+      sub = int'(item.token.host ? item.token.cmd.sub_id : item.sub_id);
+      flag_before = reference.alarm[sub];
       expect_item = reference.apply(item);
+
+      // The flag as the supervision unit gives it one cycle later. It is not
+      // defined after a write of the entry by one of the three tokens ahead.
+      if (expect_item.flag_needed) begin
+        sub = expect_item.flag_sub;
+        flag_ignored = last_write_s0[sub] >= 0 && s0 - last_write_s0[sub] <= FLAG_WINDOW;
+        next_flag_s6 = flag_ignored ? 1'b1 : flag_before;
+        if (flag_ignored) flag_ignored_count++;
+      end
       if (expect_item.verdict_valid) begin
         verdict_expect[s0+S9_DELAY] = expect_item.verdict;
         reason_count[expect_item.verdict.reason]++;
@@ -462,32 +485,40 @@ module dmp_rmw_tb;
       end
     end
 
-    // Supervision update
-    if (rmw_sup_update_valid_s5 !== expect_item.update_valid) begin
+    // Supervision update, two cycles after S5
+    update_expect[cycle+UPDATE_DELAY] = '{s0: s0, expect_item: expect_item};
+    update_item = '{s0: cycle - S5_DELAY - UPDATE_DELAY, expect_item: '{default: 0}};
+    if (update_expect.exists(cycle)) begin
+      update_item = update_expect[cycle];
+      update_expect.delete(cycle);
+    end
+    if (rmw_sup_update_valid_s7 !== update_item.expect_item.update_valid) begin
       fail($sformatf(
            "update valid %b, expected %b (S0 %0d)",
-           rmw_sup_update_valid_s5,
-           expect_item.update_valid,
-           s0
+           rmw_sup_update_valid_s7,
+           update_item.expect_item.update_valid,
+           update_item.s0
            ));
-    end else if (expect_item.update_valid) begin
-      if (rmw_sup_update_s5.write_deadline !== 1'b1
-          || rmw_sup_update_s5.sub_id !== expect_item.update.sub_id
-          || rmw_sup_update_s5.deadline_word.armed !== expect_item.update.deadline_word.armed
-          || rmw_sup_update_s5.record_alarm !== expect_item.update.record_alarm
-          || rmw_sup_update_s5.record_clear !== expect_item.update.record_clear
-          || (expect_item.update.flag_clear && rmw_sup_update_s5.flag_clear !== 1'b1)
-          || (!expect_item.update_disarm
-              && rmw_sup_update_s5.deadline_word !== expect_item.update.deadline_word)) begin
+    end else if (update_item.expect_item.update_valid) begin
+      if (rmw_sup_update_s7.write_deadline !== 1'b1
+          || rmw_sup_update_s7.sub_id !== update_item.expect_item.update.sub_id
+          || rmw_sup_update_s7.deadline_word.armed
+          !== update_item.expect_item.update.deadline_word.armed
+          || rmw_sup_update_s7.record_alarm !== update_item.expect_item.update.record_alarm
+          || rmw_sup_update_s7.record_clear !== update_item.expect_item.update.record_clear
+          || (update_item.expect_item.update.flag_clear && rmw_sup_update_s7.flag_clear !== 1'b1)
+          || (!update_item.expect_item.update_disarm
+              && rmw_sup_update_s7.deadline_word
+              !== update_item.expect_item.update.deadline_word)) begin
         fail($sformatf(
              "update %s, expected %s (S0 %0d)",
              show_update(
-                 rmw_sup_update_s5
+                 rmw_sup_update_s7
              ),
              show_update(
-                 expect_item.update
+                 update_item.expect_item.update
              ),
-             s0
+             update_item.s0
              ));
       end
     end
@@ -561,47 +592,33 @@ module dmp_rmw_tb;
       fail($sformatf("missing host result of S0 %0d", host_expect[0].s0));
       void'(host_expect.pop_front());
     end
-
-    // Flags follow the sweeper and the updates of the design
-    if (sweep_valid_now) flag_model[sweep_sub_now] = 1'b1;
-    if (rmw_sup_update_valid_s5 === 1'b1 && rmw_sup_update_s5.flag_clear === 1'b1) begin
-      flag_model[rmw_sup_update_s5.sub_id] = 1'b0;
-    end
   endfunction
 
-  // Sweeper alarms for the next cycle, on armed subscriptions with a clear flag
+  // Sweeper alarms for the next cycle, on armed subscriptions with a clear
+  // flag that no token at S5 in the three cycles before wrote
   function automatic void choose_sweep();
     int unsigned sub;
     sweep_valid_next = 1'b0;
     sweep_sub_next   = 0;
     if (active_subs.size() == 0 || $urandom_range(999) >= sweep_permille) return;
     sub = pick_sub();
+    if (last_write_s0[sub] >= 0 && last_write_s0[sub] + S5_DELAY + FLAG_WINDOW > cycle) return;
     if (reference.armed[sub] && !reference.alarm[sub]) begin
       sweep_valid_next = 1'b1;
       sweep_sub_next   = sub;
     end
   endfunction
 
-  // Forget everything in flight at a reset
+  // Forget everything in flight at a reset. Config writes up to the token at
+  // S5 have passed S4 and changed the array, as the reference has them.
   function automatic void reset_models();
-    longint s0;
-    dmp_match_token_t item;
-
-    // The config write that passed S3 but not S5 has already changed the config array
-    s0 = cycle - S3_DELAY - 1;
-    if (token_by_s0.exists(s0)) begin
-      item = token_by_s0[s0];
-      if (item.token.valid && item.token.host && item.token.cmd.opcode == CMD_CONFIG_WRITE) begin
-        reference.config_word[item.token.cmd.sub_id] = item.token.cmd.config_word;
-      end
-    end
     token_by_s0.delete();
     verdict_expect.delete();
     host_expect.delete();
+    update_expect.delete();
     pending.delete();
     reference.clear_states();
     for (int sub = 0; sub < SUBSCRIPTIONS; sub++) begin
-      flag_model[sub] = 1'b0;
       last_write_s0[sub] = -1;
     end
     sweep_valid_now = 1'b0;
@@ -622,12 +639,6 @@ module dmp_rmw_tb;
       lookup_valid_prev = rmw_sup_lookup_valid_s4 === 1'b1;
       lookup_sub_prev   = int'(rmw_sup_lookup_sub_id_s4);
       choose_sweep();
-      if (lookup_valid_prev) begin
-        next_flag_s5 = flag_model[lookup_sub_prev]
-            || (sweep_valid_next && sweep_sub_next == lookup_sub_prev);
-      end else begin
-        next_flag_s5 = 1'($urandom);
-      end
 
       // Next token into S0 and the one reaching S3
       if (ready_cycle >= 0) token_by_s0[cycle+1] = generate_token(cycle + 1);
@@ -664,7 +675,7 @@ module dmp_rmw_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
-      sup_rmw_flag_s5 <= next_flag_s5;
+      sup_rmw_flag_s6 <= next_flag_s6;
       sweep_valid_now <= sweep_valid_next;
       sweep_sub_now <= sweep_sub_next;
       tod_now <= tod_now + (tod_odd ? 64'd13 : 64'd12);
@@ -1034,6 +1045,7 @@ module dmp_rmw_tb;
     $display("writers at S0 distance 1..4: %0d %0d %0d %0d", forward_count[1], forward_count[2],
              forward_count[3], forward_count[4]);
     $display("sweeper alarms in the S5 cycle of their subscription: %0d", sweep_meet_count);
+    $display("flags ignored after a write within %0d tokens: %0d", FLAG_WINDOW, flag_ignored_count);
     for (int reason = 0; reason < NUM_REASONS; reason++) begin
       reason_name = dmp_reason_e'(reason);
       if (reason_count[reason] > 0)
@@ -1066,11 +1078,11 @@ module dmp_rmw_tb;
     sweep_valid_next = 1'b0;
     lookup_valid_prev = 1'b0;
     ready_cycle = -1;
-    next_flag_s5 = 1'b0;
+    next_flag_s6 = 1'b0;
     next_token_s3 = '0;
-    sup_rmw_flag_s5 = 1'b0;
+    sup_rmw_flag_s6 = 1'b0;
+    flag_ignored_count = 0;
     for (int sub = 0; sub < SUBSCRIPTIONS; sub++) begin
-      flag_model[sub] = 1'b0;
       last_write_s0[sub] = -1;
     end
 
