@@ -502,14 +502,14 @@ The queue holds 2,048 records. You read the oldest record through
 ``QUEUE_HEAD_INFO``, ``QUEUE_HEAD_TS_LO`` and ``QUEUE_HEAD_TS_HI``, which stay
 stable until you write ``QUEUE_POP``. ``QUEUE_HEAD_INFO.VALID`` is 1 exactly
 when ``QUEUE_LEVEL`` is not zero. A record is counted in ``QUEUE_LEVEL`` and
-can be read at the head at most 4 cycles after the cycle in which it was
+can be read at the head at most 5 cycles after the cycle in which it was
 raised. A pop of an empty queue is ignored.
 
 A record that arrives while the queue holds 2,048 records is dropped. It
 increments ``QUEUE_DROP_COUNT`` and sets ``INT_STATUS.QUEUE_OVERFLOW``. The
 records kept are always a prefix of the raised sequence with the dropped ones
 removed, in order. Because records are still in flight for a few cycles, a
-record raised while the queue is within 8 records of full can be kept or
+record raised while the queue is within 10 records of full can be kept or
 dropped, but the drop count always equals the number of records missing. The
 alarm flags stay correct, so you can resync with state reads.
 

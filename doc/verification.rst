@@ -100,7 +100,7 @@ The model predicts these results:
 Some register values depend on timing that the specification bounds but does
 not fix. The model then marks the bits unknown and the read is not compared:
 ``BUSY`` and the ``RESULT_*`` registers between a command's S5 and 24 cycles
-after its write, queue registers within 4 cycles of a raise, counters within
+after its write, queue registers within 5 cycles of a raise, counters within
 25 cycles of a verdict or an overrun, and sticky interrupt bits within the
 window of the event that sets them. A ``BUSY`` read of 0 tells the model that
 the command has completed, so the results are compared from then on.

@@ -20,7 +20,7 @@ package dmp_ref_model_pkg;
   localparam int GRACE_UNITS = 2;
   localparam int LATE_UNITS = 1;
   localparam int CMD_MAX_CYCLES = 24;
-  localparam int QUEUE_VISIBLE_CYCLES = 4;
+  localparam int QUEUE_VISIBLE_CYCLES = 5;
   localparam int RESET_SYNC_CYCLES = 2;
   localparam int INIT_CYCLES = 1024;
   localparam int MAX_FRAME_OCTETS = 65535;
