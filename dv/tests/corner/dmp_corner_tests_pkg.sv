@@ -23,6 +23,7 @@ package dmp_corner_tests_pkg;
   `include "corner_review.svh"
   `include "corner_queue_overflow.svh"
   `include "corner_model_cases.svh"
+  `include "corner_sweep_window.svh"
   `include "corner_stash_order.svh"
   `include "corner_registers.svh"
 
@@ -78,6 +79,10 @@ package dmp_corner_tests_pkg;
       end
       "corner_model_cases": begin
         corner_model_cases test = new(env, name);
+        return test;
+      end
+      "corner_sweep_window": begin
+        corner_sweep_window test = new(env, name);
         return test;
       end
       "corner_stash_order": begin
