@@ -70,6 +70,36 @@ class corner_sweep_window extends dmp_corner_test;
     expect_flags(sub, 3'b011, text);
   endtask
 
+  // Whether both cycles are port slots
+  function bit port_slots(longint first, longint second);
+    return slot_of(first) != HOST_SLOT && slot_of(second) != HOST_SLOT;
+  endfunction
+
+  // A late refresh at S5 offset cycles before the sweeper decision cancels it,
+  // and a retransmission at S5 one cycle after the decision must not see an
+  // ALARM. With offset 3 the canceller is four cycles ahead of the second
+  // frame, outside the window in which the state stage ignores the flag.
+  task refresh_around(int offset);
+    int sub = 760 + offset;
+    dmp_ied_frame stream = make_stream(76 + offset);
+    longint c = sweep_after(sub, vif.cycle + 1400);
+    string text = $sformatf(
+        "refreshes %0d cycles before and one cycle after the sweeper decision", offset
+    );
+    while (!port_slots(c - offset - S0_TO_S5, c + 1 - S0_TO_S5)) c += NUM_SUBS;
+    arm_for(sub, stream, c, text);
+    plan_s0(counters(stream, 32'd1, 32'd2, LONG_TAL), c - offset - S0_TO_S5, REASON_RETRANSMISSION,
+            {text, ", first frame"});
+    plan_s0(counters(stream, 32'd1, 32'd3, LONG_TAL), c + 1 - S0_TO_S5, REASON_RETRANSMISSION, {
+            text, ", second frame"});
+    check_plans();
+    env.wait_until(c + 8);
+    drain_queue();
+    if (record_order(sub) != "ALARM/frame CLEAR/frame")
+      error($sformatf("%s: records %s, expected ALARM/frame CLEAR/frame", text, record_order(sub)));
+    expect_flags(sub, 3'b011, text);
+  endtask
+
   task body();
     reader_enabled = 1'b1;
     for (int offset = 4; offset <= 5; offset++) begin
@@ -79,6 +109,8 @@ class corner_sweep_window extends dmp_corner_test;
     note("refreshes and resets four and five cycles before the sweeper decision done");
     for (int offset = 1; offset <= 3; offset++) refresh_after(offset);
     note("refreshes one to three cycles after the sweeper ALARM done");
+    for (int offset = 1; offset <= 3; offset++) refresh_around(offset);
+    note("refreshes around a cancelled sweeper decision done");
     quiesce();
   endtask
 endclass
