@@ -16,18 +16,24 @@ endef
 # Each variant breaks one rule and must stop on its first counterexample,
 # so it runs on one thread to find the shortest one
 define model_variants
-	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) forward_s6_s7 \
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) forward_s7_s8 \
 	  "read of undefined value in word" FORWARD_DEPTH 2
-	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) forward_s6 \
-	  "S5 uses a state read older than a write" FORWARD_DEPTH 1
-	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) cancel_s6_s7 \
-	  "read of undefined value in sweep_word" CANCEL_DEPTH 2
-	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) cancel_s6 \
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) forward_s7 \
+	  "S6 uses a state read older than a write" FORWARD_DEPTH 1
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) cancel_two \
+	  "sweeper decides on a deadline read older than a write" CANCEL_DEPTH 2
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) cancel_one \
 	  "sweeper decides on a deadline read older than a write" CANCEL_DEPTH 1
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) sweep_forward_s8 \
+	  "S6 uses an alarm flag built on a bad deadline read" SWEEP_FORWARD_DEPTH 1
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) sweep_forward_none \
+	  "S6 uses an alarm flag built on a bad deadline read" SWEEP_FORWARD_DEPTH 0
 	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) sweep_alarm_unseen \
 	  "alarm flag differs from the reference" SWEEP_ALARM_SEEN false
-	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) sweeper_flag_wins \
-	  "state array settles to the reference" TOKEN_FLAG_WINS false
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) early_cancel_unseen \
+	  "alarm flag differs from the reference" EARLY_CANCEL_SEEN false
+	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_pipeline.m $(MODEL_BUILD) flag_unmasked \
+	  "alarm flag differs from the reference" FLAG_MASKED false
 	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_protocol.m $(MODEL_BUILD) late_margin_zero \
 	  "ALARM before the deadline" LATE_MARGIN 0
 	@$(VARIANT_RUN) $(MODEL_DIR)/dmp_protocol.m $(MODEL_BUILD) slow_channel \
