@@ -51,6 +51,7 @@ module dmp_state_rmw
   // S3
   logic                                  token_valid_s3;
   rmw_token_t                            token_s3;
+  logic                                  lookup_s3;
 
   // S4
   logic                                  token_valid_s4;
@@ -164,17 +165,29 @@ module dmp_state_rmw
     token_s3.table_result = table_rmw_token_s3.table_result;
   end
 
+  // Flag lookup for the frames that classify and for state reads
+  assign lookup_s3 = token_valid_s3 && (token_s3.matched
+      || (token_s3.host && token_s3.opcode == CMD_STATE_READ));
+
   // S3 to S4 registers, the array addresses leave from here
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      token_valid_s4          <= 1'b0;
-      config_write_s4         <= 1'b0;
+      token_valid_s4 <= 1'b0;
+      config_write_s4 <= 1'b0;
       rmw_sup_lookup_valid_s4 <= 1'b0;
     end else begin
       token_valid_s4 <= token_valid_s3;
       config_write_s4 <= token_valid_s3 && token_s3.host && (token_s3.opcode == CMD_CONFIG_WRITE);
-      rmw_sup_lookup_valid_s4 <= token_valid_s3 && (token_s3.matched
-          || (token_s3.host && token_s3.opcode == CMD_STATE_READ));
+      rmw_sup_lookup_valid_s4 <= lookup_s3;
+    end
+  end
+
+  // The lookup output has its own register, away from the hold buffers of the array address
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_sup_lookup_sub_id_s4 <= '0;
+    end else if (lookup_s3) begin
+      rmw_sup_lookup_sub_id_s4 <= token_s3.sub_id;
     end
   end
 
@@ -187,10 +200,9 @@ module dmp_state_rmw
   end
 
   assign state_address_s4 = token_s4.sub_id[ADDRESS_W-1:0];
-  assign rmw_sup_lookup_sub_id_s4 = token_s4.sub_id;
 
   // Add T and TAL, only bits 53:0 reach the deadline
-  assign deadline_sum_s4 = token_s4.timestamp[SUM_W-1:0] + SUM_W'(tal_ns_s4);
+  assign deadline_sum_s4  = token_s4.timestamp[SUM_W-1:0] + SUM_W'(tal_ns_s4);
 
   // Config array, a host write takes the read slot of its own token
   dmp_ram_1p #(
@@ -408,14 +420,15 @@ module dmp_state_rmw
     end
   end
 
+  // Write-back and update registers load every cycle and count only with
+  // their write bit. An enable here would load the late decision nets.
   always_ff @(posedge clk) begin
-    if (token_valid_s6) begin
-      state_address_s7 <= state_address_s6;
-      state_next_s7    <= state_next_s6;
-    end
-    if (state_write_s6) begin
-      update_s7 <= sup_update_s6;
-    end
+    state_address_s7 <= state_address_s6;
+    state_next_s7    <= state_next_s6;
+    update_s7        <= sup_update_s6;
+  end
+
+  always_ff @(posedge clk) begin
     if (frame_valid_s6) begin
       frame_result_s7 <= frame_result_s6;
     end
@@ -450,13 +463,12 @@ module dmp_state_rmw
   end
 
   always_ff @(posedge clk) begin
-    if (state_write_s7) begin
-      state_address_s8 <= state_address_s7;
-      state_next_s8    <= state_next_s7;
-    end
-    if (state_write_s8) begin
-      state_next_s9 <= state_next_s8;
-    end
+    state_address_s8 <= state_address_s7;
+    state_next_s8    <= state_next_s7;
+    state_next_s9    <= state_next_s8;
+  end
+
+  always_ff @(posedge clk) begin
     if (frame_valid_s7) begin
       frame_result_s8 <= frame_result_s7;
     end
