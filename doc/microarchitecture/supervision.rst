@@ -13,34 +13,44 @@ its alarm flag, runs the sweeper and raises every ALARM and CLEAR record.
      - Access
    * - Deadline array
      - ``SUBSCRIPTIONS`` x 48 bits, ``dmp_ram_2p``
-     - Written from the S6 update register, read by the sweeper
+     - Written from the S8 update register, read by the sweeper
    * - Alarm flags
      - ``SUBSCRIPTIONS`` flops, reset to 0
-     - Set by the sweeper, cleared by tokens, read at S4 and by the sweeper
-   * - S6 to S8 history
-     - Three entries of valid and ``sub_id``
-     - Supervision writes of the last three tokens, for the cancel
+     - Set by the sweeper, cleared from the S8 update register, read for the
+       state stage and by the sweeper
+   * - S8 to S10 history
+     - Valid and ``sub_id`` of the last three tokens, with the deadline word
+       of S8 and S9
+     - Deadline forwarding and cancel of the sweeper
 
 A deadline word (``dmp_deadline_t``) holds the ``sup_enable`` stored at the
 last refresh, the armed bit and the deadline in 256 ns units. At the full size
 the array maps to one RM_IHPSG13_2P_1024x32 and one RM_IHPSG13_2P_1024x16
 macro.
 
+The unit acts for each token and each sweeper decision as of the cycle the
+specification gives it, the token's S5 cycle and the sweeper's compare cycle,
+but it takes every input into a register first. Its work on a token therefore
+happens up to three cycles later, and this page names cycles by the stage of
+the token (S5 to S10) or by the sweeper compare cycle c.
+
 Token path
 ----------
 
 ``dmp_state_rmw`` names the subscription of the token at S4 on
-``rmw_sup_lookup_sub_id_s4``. The flag of that subscription is read from the
-flops into a register at the end of S4, so the 1,024-to-1 multiplexer has a
-cycle of its own, and ``sup_rmw_flag_s5`` is that register corrected for the
-changes the flops have not taken yet (see `Flag view at S5`_).
+``rmw_sup_lookup_sub_id_s4``. The unit registers the request, reads the flag
+of that subscription from the flops in S5 and registers the result at the end
+of S5, so ``sup_rmw_flag_s6`` leaves from a register (see `Flag of a
+token`_).
 
-The update decided at S5 (``rmw_sup_update_s5``) is registered at the end of
-S5 together with ``tod_ns`` of the S5 cycle. In S6 the deadline word is
-written when ``write_deadline`` is set, the flag is cleared at the end of the
-cycle when ``flag_clear`` is set, and the records are presented to the queue.
-``record_alarm`` and ``record_clear`` are taken as they come, because the
-state stage has already applied the config's ``sup_enable``.
+The state stage decides at S6 and presents the update on
+``rmw_sup_update_s7``. The unit registers it at the end of S7. In S8 the
+deadline word is written when ``write_deadline`` is set, the flag is cleared
+at the end of the cycle when ``flag_clear`` is set, and the records are
+presented to the queue. ``tod_ns`` runs through three registers, so the
+records of a token in S8 carry ``tod_ns`` of its S5 cycle. ``record_alarm``
+and ``record_clear`` are taken as they come, because the state stage has
+already applied the config's ``sup_enable``.
 
 A token writes supervision state when its update is valid and has
 ``write_deadline`` or ``flag_clear`` set. Refreshing frames, state resets and
@@ -61,98 +71,136 @@ and advances by one every cycle, wrapping at ``SUBSCRIPTIONS``.
    * - v
      - Read address i on the deadline array
    * - v + 1
-     - Word on the macro output, registered. Flag of i read into a register
+     - Word on the macro output, registered. Deadline writes of the tokens
+       in S8 and S9 forwarded. Flag of i read into a register
    * - c = v + 2
-     - Decision, flag set at the end of the cycle
-   * - c + 1
+     - Compare on ``tod_ns`` of cycle c
+   * - c + 2
+     - Cancel check, flag set at the end of the cycle
+   * - c + 3
      - ALARM record on ``sup_queue_valid[0]`` when the stored
        ``sup_enable`` is set, stamped with ``tod_ns`` of cycle c
 
-In cycle c the sweeper raises ALARM when the word is armed, the flag read in
-v + 1 is clear, ``tod_ns[53:8] - deadline - 2`` has its top bit (bit 45)
-clear, and none of the S6, S7 and S8 history entries names i. Those entries
-hold the tokens that were at S5 in cycles c - 1, c - 2 and c - 3, which is the
-cancel window that the pipeline model found exact.
+In cycle c the sweeper finds a candidate when the word is armed, the flag
+read in v + 1 is clear and ``tod_ns[53:8] - deadline - 2`` has its top bit
+(bit 45) clear. In cycle c + 2 the candidate raises ALARM unless one of the
+S8, S9 and S10 history entries names i. Those entries hold the tokens that
+were at S5 in cycles c - 1, c - 2 and c - 3, which is the cancel window of
+the specification. Tokens at S5 in c - 4 and c - 5 are not cancelled, and
+the sweeper sees their writes through the forwarding in v + 1.
 
-The same-cycle ALARM reaches ``sup_rmw_flag_s5`` through the 46-bit compare
-on ``tod_ns``, so that output settles later in the cycle than the other flag
-terms, which all come from registers.
+The sweeper needs at least four subscriptions, so that its previous decision
+on i has reached the flops when it reads the flag again. Every build of the
+block has more.
 
 Hazards
 -------
 
-Read collision
-~~~~~~~~~~~~~~
+Deadline forwarding
+~~~~~~~~~~~~~~~~~~~
 
-A token at S5 in cycle c - 3 writes the array in cycle c - 2, which is the
-cycle of the sweeper read, and the 2P macro returns corrupted data for a read
-of the word being written. The cancel window covers that token, so a
-corrupted word never decides. Tokens at S5 in c - 2 and c - 1 wrote after
-the read, and the cancel makes the sweeper drop the stale word.
+A token writes the array from S8, which is three cycles after its S5 cycle,
+and the read of decision c is sampled at the end of c - 2. The token at S5 in
+c - 5 writes on that edge, and the 2P macro returns corrupted data for a read
+of the word being written. The token at S5 in c - 4 writes one cycle after
+the read. In v + 1 these two tokens sit in S9 and S8, so the sweeper takes
+the word of the newer one that wrote i in place of the macro output. The
+tokens at S5 in c - 3 to c - 1 write after that and are cancelled.
 
 Flag of the sweeper
 ~~~~~~~~~~~~~~~~~~~
 
-The flag register of the sweeper misses the clears of tokens at S5 in
-c - 2 and c - 1, because the flops are cleared one cycle after S5. Such a
-token always wrote supervision state, so the decision is cancelled anyway and
-the stale flag is harmless.
+The flag read in v + 1 misses the clear of the token at S5 in c - 4, because
+that token clears the flag at the end of v + 1. The sweeper takes the flag as
+clear when the token in S8 wrote i in v + 1. Later clears belong to tokens in
+the cancel window.
 
-Flag view at S5
+Flag of a token
 ~~~~~~~~~~~~~~~
 
-The flag register of a token at S5 in cycle s was read in s - 1 and misses
-four changes, which are applied to it in this order:
+For a token at S5 in cycle s, the flops read in s hold every sweeper ALARM
+decided up to s - 3 and the clears of every token at S5 up to s - 4. The unit adds
+the three sweeper decisions still in flight:
 
-#. a clear by the token at S5 in s - 2 (history entry S7),
-#. an ALARM raised by the sweeper in s - 1,
-#. a clear by the token at S5 in s - 1 (update register S6),
-#. an ALARM raised by the sweeper in s, which the token must see.
+#. the ALARM confirmed in s for the decision of s - 2,
+#. the candidate of s - 1, unless the S8 or S9 entry (the tokens at S5 in
+   s - 3 and s - 4) names the subscription,
+#. the candidate of s itself, from the compare on ``tod_ns`` of cycle s.
 
-The clear of the previous token comes after the sweeper ALARM of the same
-cycle, so the token's clear wins. The flops behave the same way, because a
-token clear reaches them one cycle after the sweeper set of its own S5
-cycle.
+The writes of the tokens at S5 in s - 3 to s - 1 are left out. When one of
+them wrote the subscription, its write left the flag clear and cancelled the
+sweeper decisions after it, and the state stage ignores the flag. The token
+therefore sees a sweeper ALARM of its own S5 cycle, as the specification
+requires. The only logic on ``tod_ns`` ahead of a register is the compare and
+this merge.
 
-The flag clear is applied one cycle after S5 to keep the late ``flag_clear``
-of the S5 decision off the 1,024 flag flops. The pipeline model in
-:doc:`../model_checking` clears the flag at the end of S5. Both give the same
-flag at S5 and the same sweeper decisions, because the correction above covers
-S5 and the cancel covers the sweeper.
+A sweeper set and a token clear never meet on one flag in one cycle. The flag
+is set in c + 2 and cleared in the S8 cycle of a token, so a meeting needs
+the token at S5 in c - 1, which cancels the set.
 
 Records
 -------
 
-Records leave on ``sup_queue_valid`` and ``sup_queue_record`` one cycle after
-the cycle in which they were raised, in the order sweeper ALARM, frame
+Records leave on ``sup_queue_valid`` and ``sup_queue_record`` three cycles
+after the cycle in which they were raised, in the order sweeper ALARM, frame
 ALARM, frame CLEAR, and every record of one cycle carries the same timestamp.
 The queue counts a record two cycles after that, so a record is counted in
-``QUEUE_LEVEL`` three cycles after it was raised.
+``QUEUE_LEVEL`` five cycles after it was raised.
 
-Timing
-------
+Unit boundary
+-------------
 
-Synthesized alone with the layout flow at full size and timed before
-placement at the slow corner, the unit met 80 MHz with 4.5 ns of setup slack
-on the macro read path. The path from ``tod_ns`` through the sweeper compare
-to ``sup_rmw_flag_s5`` takes about 2.3 ns of logic, which the state stage
-must add to its own S5 path.
+Every output leaves from a register, and every input reaches a register, an
+SRAM pin or a short cone in front of one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Port
+     - Dir
+     - Driven from or first used by
+   * - ``rmw_sup_lookup_valid_s4``, ``rmw_sup_lookup_sub_id_s4``
+     - in
+     - S5 lookup registers
+   * - ``rmw_sup_update_valid_s7``, ``rmw_sup_update_s7``
+     - in
+     - S8 update and record registers
+   * - ``init_units_active``, ``init_units_index``
+     - in
+     - Registers in front of the array write port
+   * - ``init_sup_ready``
+     - in
+     - Read enable of the array and the sweep index enable
+   * - ``tod_ns``
+     - in
+     - The sweeper compare, whose result goes to the S6 flag register and the
+       sweeper pipeline, and the time delay registers
+   * - ``sup_rmw_flag_s6``
+     - out
+     - S6 flag register
+   * - ``sup_queue_valid``, ``sup_queue_record``
+     - out
+     - S8 record registers and the sweeper record register
 
 Initialization
 --------------
 
-While ``init_units_active`` is high, the array port writes a zero word at
-``init_units_index``, so every subscription starts disarmed. The flags are
+The unit registers ``init_units_active`` and ``init_units_index`` at its
+edge, and while the registered copy is high the array port writes a zero word
+at the registered index, so every subscription starts disarmed. The flags are
 cleared by reset. The sweeper reads nothing before ``init_sup_ready``.
 
 Checker
 -------
 
-``dv/checkers/dmp_supervision_checker.sv`` keeps its own flags, cleared at
-S5 and set by the sweeper, and asserts that ``sup_rmw_flag_s5`` equals its
-flag of the S5 subscription (including a sweeper ALARM of the same cycle). It
-also asserts that the sweeper never raises ALARM while the flag is set, that
-it never stalls, that a read which met a write of the same word is always
-cancelled, that the records of one cycle share their timestamp and sit in
-their positions, that a frame ALARM always comes with its CLEAR, and that
-queue timestamps never decrease while ``tod_ns`` does not.
+``dv/checkers/dmp_supervision_checker.sv`` follows every flag lookup for
+three cycles after its S6 cycle, until the sweeper decision of its S5 cycle
+and the clears of the tokens before it have reached the flops. It then
+asserts that ``sup_rmw_flag_s6`` equalled the flop, unless a token at S5 in
+one of the three cycles before wrote the subscription. It also asserts that
+the sweeper never raises ALARM while the flag is set, that it never stalls,
+that a read which met a write of the same word is always forwarded, that the
+records of one cycle share their timestamp and sit in their positions, that
+a frame ALARM always comes with its CLEAR, and that queue timestamps never
+decrease while ``tod_ns`` does not.
