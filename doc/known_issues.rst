@@ -61,9 +61,10 @@ Weaknesses
 * The block neither detects nor corrects steps of the time of day. A forward
   step of more than half the compare range hides a pending lapse until the
   next refresh.
-* The Murphi pipeline model holds ``sup_enable`` set, shortens the slot
-  period to 3 and leaves out the match table, the event queue and host reads,
-  so those parts are covered by simulation and the formal proofs only.
+* The Murphi pipeline model holds ``sup_enable`` set, shortens the slot and
+  sweep periods to 4, which fixes the slot phase in which each subscription is
+  swept, and leaves out the match table, the event queue and host reads, so
+  those parts are covered by simulation and the formal proofs only.
 * The parser's content properties (field values) do not close by induction
   and are not part of ``make formal``. Its timing properties are proved
   without a bound outside the make target only.

@@ -20,7 +20,7 @@ compiler. Then run::
 Each model is turned into C, compiled with ``cc -O2 -mcx16`` and run on two
 threads, one model at a time. A run passes only when it completes, reports no
 error and hits every cover point. A run that takes longer than five minutes
-fails. The target then runs nine variants, each with one rule of the design
+fails. The target then runs twelve variants, each with one rule of the design
 broken, and each must stop on its own counterexample. This shows that the
 checks can see the faults they are meant to find. Generated files and logs go
 to ``build/murphi``. ``make model`` is not part of CI.
@@ -36,15 +36,17 @@ to ``build/murphi``. ``make model`` is not part of CI.
    * - ``dmp_protocol``
      - 2,884,648
      - 28,257,392
-     - 38 s
+     - 106 s
    * - ``dmp_pipeline``
-     - 777,874
-     - 5,486,635
-     - 26 s
+     - 2,325,930
+     - 8,936,895
+     - 169 s
    * - ``make model``, all runs
      -
      -
-     - 2 min 21 s
+     - 10 min 42 s
+
+The times were measured on a shared machine under heavy load.
 
 Message model
 -------------
@@ -116,11 +118,13 @@ that restarted its counters is accepted again with supervision disabled.
 Pipeline model
 --------------
 
-``dmp_pipeline.m`` follows stages S3 to S8 cycle by cycle. It contains two
-ports and the host slot, with the slot counter shortened to period 3 (slot 0
-and 1 for the ports, slot 2 for the host), and two subscriptions visited by
-the sweeper with period 2. The counters run together with period 6, so every
-alignment of slot and sweep occurs.
+``dmp_pipeline.m`` follows the state stage from S4 to S10 and the
+supervision unit cycle by cycle. It contains two ports and the host slot, with
+the slot counter shortened to period 4 (slots 0 and 1 for the ports, slot 2
+for the host and slot 3 idle), and two subscriptions visited by a sweeper of
+period 4, whose indexes 2 and 3 hold no subscription. Both counters run with
+period 4, so each subscription meets the slots in one fixed alignment, and the
+two subscriptions are visited in different slot phases.
 
 .. list-table:: Pipeline model contents
    :header-rows: 1
@@ -132,44 +136,52 @@ alignment of slot and sweep occurs.
      - Frames of either subscription, host config writes with and without the
        clear option, and state resets
    * - Config array
-     - 1P, written by a host config write at S3 and read by frames at S3
+     - 1P, written by a host config write at S4 and read by frames at S4
    * - State array
-     - 2P, read address sampled at the end of S3, written from the S6
+     - 2P, read address sampled at the end of S4, written from the S7
        register. A read and a write of one word in one cycle return garbage
    * - Deadline array
-     - 2P, written from the S6 register with the state array and read by the
-       sweeper, with the same garbage rule
+     - 2P, written from the S8 register and read by the sweeper, with the
+       same garbage rule
    * - Alarm flags
-     - Flops read at S5 and updated at the end of S5
+     - Flops, cleared from the S8 register and set two cycles after the
+       sweeper compare. The flag of a token is formed at S5 from the flops
+       and the three sweeper decisions in flight, and the decision at S6
+       ignores it after a write of the entry in S7, S8 or S9
    * - Sweeper
-     - Reads subscription n in cycle v and decides in cycle v + 2
+     - Reads subscription n in cycle v, forwards the deadline writes in S8
+       and S9 in v + 1, compares in v + 2 and confirms or cancels in v + 4
    * - Forwarding
-     - Newest write-back of the same subscription from the S6, S7 and S8
+     - Newest write-back of the same subscription from the S7, S8 and S9
        registers
    * - Records
      - Sweeper ALARM, frame ALARM and frame CLEAR of each cycle, in that order
 
 Garbage is an undefined value in the model, so any use of it is an error. A
 read that a later write has made stale is flagged the same way when it is
-used. Time moves in epochs of at least six cycles. A deadline is the epoch of
-its frame's timestamp, a frame is late one epoch past it and the sweeper
-raises ALARM two epochs past it.
+used. A sweeper decision built on a garbage or stale word is kept as such, and
+it is an error when it is confirmed or when a token's flag depends on it. Time
+moves in epochs of at least four cycles. A deadline is the epoch of its
+frame's timestamp, a frame is late one epoch past it and the sweeper raises
+ALARM two epochs past it.
 
-The reference holds one state word, flag and config per subscription. At the
-S5 cycle of every token, the reference first applies the sweeper decision of
-that cycle to the current state and then applies the token. The model checks
-that every token sees at S5 exactly the state, flag and config that the
+The reference holds one state word, flag and config per subscription. A token
+decides at S6 for its S5 cycle, so in each cycle the reference first applies
+the token at S6 and then the sweeper decision of the cycle. The model checks
+that every token sees at S6 exactly the state, flag and config that the
 reference holds, that the records of every cycle equal the reference records
-in number and order, and that the arrays equal the reference whenever no
-write is in flight. Deadlock checking is on. Cover points show forwarding from
-S6, forwarding from S8 over a garbage read, stale and garbage sweeper reads,
-and a frame that meets a sweeper ALARM in its S5 cycle.
+of the cycle two before in number and order, and that the arrays and flags
+equal the reference whenever no write is in flight. Deadlock checking is on.
+Cover points show forwarding from S7, forwarding from S9 over a garbage read,
+a stale read at S6, a garbage sweeper read, a sweeper forward from S8, a
+cancelled sweeper decision, a frame that meets a sweeper ALARM of its S5 cycle
+or one that the flops do not hold yet, and a flag ignored after a write.
 
 Forwarding and cancel windows
 -----------------------------
 
-A token X is at S3 in cycle c, its state read samples the array at the end of
-c, and it decides at S5 in cycle c + 2. A token k slots ahead of X is at S6
+A token X is at S4 in cycle c, its state read samples the array at the end of
+c, and it decides at S6 in cycle c + 2. A token k slots ahead of X is at S7
 in cycle c + 3 - k and writes at the end of that cycle.
 
 .. list-table:: Where X finds each older write
@@ -179,61 +191,80 @@ in cycle c + 3 - k and writes at the end of that cycle.
    * - k
      - Write at end of
      - Relation to the read of X
-     - Source at the S5 of X
+     - Source at the S6 of X
    * - 1
      - c + 2
      - After the read
-     - S6 register
+     - S7 register
    * - 2
      - c + 1
      - After the read
-     - S7 register
+     - S8 register
    * - 3
      - c
      - Same edge, the read returns garbage
-     - S8 register
+     - S9 register
    * - 4 or more
      - c - 1 or earlier
      - Before the read
      - Array
 
-The window S6, S7, S8 is exact. Forwarding from S6 and S7 only, or from S6
-only, fails in the model. No forward from S9 is needed, and the 2P wrapper
-needs no collision logic of its own on this path, because S8 covers the
+The window S7, S8, S9 is exact. Forwarding from S7 and S8 only, or from S7
+only, fails in the model. No forward from S10 is needed, and the 2P wrapper
+needs no collision logic of its own on this path, because S9 covers the
 garbage read.
 
-The sweeper reads subscription i in cycle v and decides in cycle c = v + 2.
-A token at S5 in cycle s writes the deadline array at the end of s + 1. The
-read sees that write when s is c - 4 or earlier. A token at S5 in cycle c - 3
-writes in the read cycle and makes the read garbage, and tokens at S5 in
-c - 2 and c - 1 write after the read. So the sweeper decision must be
-cancelled when a token that wrote the subscription's supervision state was at
-S5 in cycle c - 3, c - 2 or c - 1. These are exactly the tokens in the S8, S7
-and S6 registers in cycle c, so the cancel can be taken from the same
-write-back registers as the forwarding. A cancel window of c - 1 alone, or of
-c - 2 and c - 1, fails in the model. The token at S5 in cycle c itself is
-ordered after the sweeper.
+The sweeper reads subscription i in cycle v and compares in cycle c = v + 2.
+A token at S5 in cycle s writes the deadline array at the end of its S8 cycle,
+s + 3. The read sees that write when s is c - 6 or earlier. A token at S5 in
+c - 5 writes in the read cycle and makes the read garbage, and a token at S5
+in c - 4 writes one cycle after the read. Both sit in S9 and S8 in cycle
+v + 1, so the sweeper takes the newer of their words instead of the read.
+Forwarding from S8 only, or not at all, fails in the model. Tokens at S5 in
+c - 3, c - 2 and c - 1 cancel the decision, and in cycle c + 2 they sit in
+S8, S9 and S10. A cancel window of c - 1 alone, or of c - 2 and c - 1, fails
+in the model. The token at S5 in cycle c itself is ordered after the sweeper.
+
+The flag of a token at S5 in cycle s is read from the flops in s. They hold
+the sweeper decisions up to s - 3, so the three decisions of s - 2, s - 1 and
+s are added from the sweeper. The decision of s - 2 is confirmed by then. The
+decision of s - 1 can still be cancelled by the tokens at S5 in s - 4 and
+s - 3, which are known, and by the one in s - 2, which is not. The state stage
+ignores the flag whenever a token at S5 in s - 3 to s - 1 wrote the entry, so
+the unknown cancels never matter. Leaving out the sweeper decision of s, the
+known cancels of s - 1 or the ignored flag each fails in the model.
 
 Rules for the RTL
 -----------------
 
 The models pass with these rules, and each is needed.
 
-* S5 forwards the newest write-back of its subscription from the S6, S7 and
-  S8 registers, in that priority. A write-back register is valid only when
+* S6 forwards the newest write-back of its subscription from the S7, S8 and
+  S9 registers, in that priority. A write-back register is valid only when
   its token writes the arrays.
 * Refreshing frames, state resets and config writes with the clear option
   write both arrays and cancel the sweeper. Duplicate, stale and failed
   frames and config writes without the clear option write nothing.
-* The sweeper cancels its decision when the S6, S7 or S8 register holds a
-  write to the subscription it decides on.
-* The flag that S5 sees is the flag flop or a sweeper ALARM for the same
-  subscription in the same cycle. When both act on one flag in one cycle, the
-  token's update wins. With either rule reversed the model fails.
+* The sweeper takes the deadline write of the token in S8, else of the token
+  in S9, in place of its read, and it takes the flag as clear when the token
+  in S8 wrote the subscription.
+* The sweeper cancels its decision when the S8, S9 or S10 register holds a
+  write to the subscription it decided on, two cycles after the compare.
+* The flag of a token is the flag flop, or a sweeper decision in flight for
+  the same subscription: the one confirmed in the token's S5 cycle, the one of
+  the cycle before unless the tokens in S8 or S9 wrote the subscription, and
+  the one of the S5 cycle itself.
+* The decision at S6 ignores the flag when the S7, S8 or S9 register holds a
+  write of its entry.
 * A counter value is the same as the stored one when the distance is 0, not
   when the two are equal. The distance of 0 after 0xFFFFFFFF is 0, so a
   classifier that tests equality finds no row for it.
 * A frame is late only when T is at least one unit past the stored deadline.
+
+A sweeper set and a token clear never meet on one flag in one cycle, because
+that needs the token at S5 in the cycle before the compare, which cancels the
+set. The rule of the earlier design that the token's update wins such a
+meeting has therefore no variant.
 
 Decisions
 ---------
@@ -247,7 +278,7 @@ models take the reading below.
   later in slot order, stored a later one. The stored deadline can then fall
   one unit below the latest. The late margin and the grace absorb this, and
   no ALARM comes before the latest deadline.
-* A config write with the clear option changes the config at S3 and clears
+* A config write with the clear option changes the config at S4 and clears
   the state at S5. Frames ahead of it see the old config and state, and
   frames behind it see the new.
 * The network must not deliver a frame later than TAL plus the grace after it
@@ -270,12 +301,13 @@ covers the latency from tlast to the deadline write follows from the timing
 in the specification and is not model-checked.
 
 The pipeline model starts tokens at S3 with their subscription, so the match
-table, S0 to S2 and the event queue are left out. Frames carry stNum 1,
-sqNum 0 or 1 and confRev 0. MISSED cannot occur, and it writes exactly like
-NEW_EVENT. sup_enable is held set so that every record is visible. With it
-free, the run passed 8.4 million states without completing in five minutes.
-Host state reads and config reads are left out because they read what a frame
-reads. The time of a refresh cannot lapse within the window, because epochs
+table, S0 to S2 and the event queue are left out. The slot and sweep periods
+are both 4, so the slot phase in which a subscription is swept is fixed. With
+a slot period of 3 against the sweep period of 4, the run passed 4.8 million
+states without completing in five minutes. Frames carry stNum 1, sqNum 0 or 1
+and confRev 0. MISSED cannot occur, and it writes exactly like NEW_EVENT.
+sup_enable is held set so that every record is visible. Host state reads and
+config reads are left out because they read what a frame reads. The time of a refresh cannot lapse within the window, because epochs
 change only at phase 0.
 
 Cases for directed tests
@@ -290,34 +322,45 @@ gives a case that a directed top-level test must cover.
 
    * - Source
      - Case
-   * - ``forward_s6_s7``
+   * - ``forward_s7_s8``
      - Two frames of one subscription with S0 three cycles apart. The second
        frame's state read meets the first frame's write in the same cycle and
-       must take the S8 forward
-   * - ``forward_s6``
+       must take the S9 forward
+   * - ``forward_s7``
      - Two frames of one subscription with S0 two cycles apart, the first a
-       refresh. The second must see it (S7 forward)
+       refresh. The second must see it (S8 forward)
    * - Forwarding
      - Two frames of one subscription with S0 1, 2, 3 and 4 cycles apart,
        on two ports, each distance both as new event after new event and as
        retransmission after new event
-   * - ``cancel_s6_s7``
+   * - ``cancel_two``
      - A refresh, a state reset or a config write with the clear option at S5
        three cycles before the sweeper's compare of the same lapsed
        subscription. No ALARM may follow
-   * - ``cancel_s6``
+   * - ``cancel_one``
      - The same with the token at S5 two cycles before the compare
    * - Cancel window
-     - The same with the token at S5 one and four cycles before the compare
-       and in the compare cycle itself. At four cycles the sweeper sees the
-       new deadline, and in the compare cycle the ALARM comes first
+     - The same with the token at S5 one cycle before the compare and in the
+       compare cycle itself. In the compare cycle the ALARM comes first
+   * - ``sweep_forward_none``
+     - A refresh or a state reset at S5 four cycles before the compare of
+       the same lapsed subscription. The sweeper must decide on the new word
+       (S8 forward), so no sweeper ALARM follows
+   * - ``sweep_forward_s8``
+     - The same at S5 five cycles before the compare, whose deadline write
+       corrupts the sweeper read (S9 forward)
    * - ``sweep_alarm_unseen``
      - A refresh at S5 in the cycle of a sweeper ALARM for its subscription.
        Records are sweeper ALARM then frame CLEAR, the class is INITIAL and the
-       flag ends clear
-   * - ``sweeper_flag_wins``
-     - The same case, checked through a state read after it. The flag must
-       read clear
+       flag ends clear. Also one, two and three cycles after the ALARM, before
+       the flag flops hold it
+   * - ``early_cancel_unseen``
+     - A refresh at S5 three cycles before the compare of a lapsed
+       subscription, and a second frame at S5 one cycle after the compare. The
+       second frame is a retransmission and no ALARM follows
+   * - ``flag_unmasked``
+     - The same with the first refresh one and two cycles before the compare,
+       where the state stage ignores the flag of the second frame
    * - ``late_margin_zero``
      - Two ports, one subscription. A frame with a later T is processed
        first. The next frame of the stream has T one unit earlier, is
