@@ -4,9 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who had only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
-against the requirements added two cases (rows 10 and 11), and the queue
-design added row 12. Every fix below is
-part of the specification in :doc:`interface`.
+against the requirements added two cases (rows 10 and 11), the queue design
+added row 12 and the unit layouts added row 13. Every fix below is part of
+the specification in :doc:`interface`.
 
 The last column names the test or run that covers the case. A name in the
 form ``bench/test`` is a line of the regression that ``make test`` runs.
@@ -30,7 +30,7 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - A refreshing frame that finds the flag set always clears it and writes
        CLEAR. Any token that writes supervision state cancels the sweeper
        decision in flight for that subscription.
-     - ``corner/corner_review``, ``corner/corner_model_cases`` and the pipeline model of ``make model``
+     - ``corner/corner_review``, ``corner/corner_model_cases``, ``corner/corner_sweep_window`` and the pipeline model of ``make model``
    * - 2
      - A CLEAR could carry an earlier timestamp than its ALARM, when a late
        frame was still in flight while the sweeper raised ALARM.
@@ -61,8 +61,9 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - Forwarding missed the token directly ahead, so two frames of one
        subscription in adjacent slots could both count as new events.
      - High
-     - S5 is the single decision point. It reads the flag flops directly and
-       forwards from the S6, S7 and S8 registers.
+     - Every token has one decision point, which acts for its S5 cycle. It
+       forwards the newest of the three write-backs ahead of it and sees
+       every sweeper ALARM up to its S5 cycle.
      - ``top/top_adjacent_slots``, ``corner/corner_model_cases``, the forwarding proof of ``make formal`` and the pipeline model of ``make model``
    * - 7
      - A later frame processed first looked late, because slot order can put
@@ -108,3 +109,20 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - Four banks of 512 records, record i in bank i mod 4, with a 16-entry
        staging FIFO whose occupancy is bounded at 11 and asserted.
      - ``corner/corner_storm``, ``corner/corner_queue_overflow``
+   * - 13
+     - The state stage and supervision boundaries missed the clock. The array
+       addresses came straight from the input token, and the supervision
+       update and the alarm flag were formed by logic on both sides of the
+       unit edge, the flag through the ``tod_ns`` compare. Found by the unit
+       layouts.
+     - High
+     - Every output of both units leaves from a register. The state stage
+       decides at S6 for the token's S5 cycle, forwards from S7 to S9 and
+       ignores the flag after a write within that window. The supervision unit
+       forwards two deadline writes to the sweeper, confirms its decisions two
+       cycles after the compare and adds the decisions in flight to the flag
+       of a token. A record is counted in ``QUEUE_LEVEL`` five cycles after
+       its raise.
+     - ``corner/corner_sweep_window``, the ``rmw`` bench, the forwarding proof
+       of ``make formal``, the pipeline model of ``make model`` and
+       ``make pnr`` of both units
