@@ -194,9 +194,9 @@ cleared by reset. The sweeper reads nothing before ``init_sup_ready``.
 Checker
 -------
 
-``dv/checkers/dmp_supervision_checker.sv`` follows every flag lookup for
-three cycles after its S6 cycle, until the sweeper decision of its S5 cycle
-and the clears of the tokens before it have reached the flops. It then
+``dv/checkers/dmp_supervision_checker.sv`` follows every flag lookup until
+three cycles after its S5 cycle, when the sweeper decision of that cycle and
+the clears of the tokens before it have reached the flops. It then
 asserts that ``sup_rmw_flag_s6`` equalled the flop, unless a token at S5 in
 one of the three cycles before wrote the subscription. It also asserts that
 the sweeper never raises ALARM while the flag is set, that it never stalls,
