@@ -10,7 +10,16 @@ failing the regression.
 Failing tests
 -------------
 
-No test is known to fail.
+* ``corner/corner_publishers``: seed 2 fails its own scenario check, while the
+  block agrees with the model on all 465 verdicts and 22 records. The state
+  stage now decides at S6, which moves when host commands complete and when
+  records reach the queue, so the test's publishers start 100 cycles later
+  and its random draws fall differently. In the new draw the restarting publisher (subscription
+  306) makes no state change before its restart at 161.7 ms, so its restarted
+  frames carry stNum 1 like the stored state. They are STALE only until its
+  next event (stNum 2), which is a NEW_EVENT at 181.8 ms, and the stream never
+  lapses. The test expects at least two INITIAL verdicts and a lapse for that
+  publisher, which its stimulus does not ensure. Seed 1 passes.
 
 Targets and sign-off steps
 --------------------------
@@ -21,23 +30,6 @@ Targets and sign-off steps
   (``PNR_TOP``). The frame parser and the state stage are the units laid out
   so far, and the other units are not laid out yet. The setup slack that ``make synth`` reports for the whole design is
   measured without wires.
-* The state stage layout misses its setup target after two attempts. The best
-  run (``make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45``)
-  routes every net with no DRC violation and +0.02 ns of hold slack, but has
-  -1.44 ns of setup slack at the slow corner from the ``table_rmw_token_s3``
-  input to a config SRAM pin, and -0.54 ns to the ``rmw_sup_update_s5``
-  output. Both paths cross the unit boundary, where the SDC budgets 30 percent
-  of the period on the far side. In the full design the input comes from a
-  flop of the match table and the output feeds supervision. Paths between
-  flops inside the unit have +2.85 ns. The fix is to drive the config and
-  state addresses from a register inside the state stage and to register the
-  supervision update before it leaves the unit, which moves the decision
-  timing and must go through the forwarding proof and the Murphi pipeline
-  model again.
-* The state stage needs a core utilization of 20 percent and a placement
-  density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
-  six SRAM macros. At the default of 40 percent global routing stopped on
-  congestion.
 * ``make synth`` reports negative hold slack before clock tree synthesis at
   SRAM data inputs. The layout flow repairs hold, and the unit layouts end
   with positive hold slack at both corners.

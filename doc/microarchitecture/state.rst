@@ -254,30 +254,41 @@ the period on the far side, so these paths fit whatever the other unit does.
 Timing
 ------
 
-The unit was synthesized alone through the synthesis step of the layout
-flow (``syn/config.mk`` with ``DMP_TOP=dmp_state_rmw``) and timed with
-``syn/sta.tcl`` at the slow corner. It has 9,057 cells and six SRAM macros.
+The unit was laid out alone with
+``make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45``
+and timed with the parasitics extracted from the routed layout. Every net is
+routed with no router DRC violation, and it has 9,345 cells after synthesis
+and six SRAM macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 28 18 18 18 18
 
    * - Path group
-     - Slack at the slow corner
-     - Worst path
-   * - Register to register
-     - 5.54 ns
-     - Deadline rounding at S4
-   * - Register to output
-     - 2.40 ns
-     - S6 write bit through the forward multiplexer to
-       ``rmw_sup_update_s5``, with 30 % of the period left to the receiver
+     - Setup, slow
+     - Hold, slow
+     - Setup, fast
+     - Hold, fast
    * - Input to register
-     - 3.05 ns
-     - ``T + tal_ns`` at S3, with 30 % of the period taken by the sender
+     - 1.88 ns
+     - 0.80 ns
+     - 4.35 ns
+     - 0.48 ns
+   * - Register to output
+     - 3.53 ns
+     - 1.47 ns
+     - 4.91 ns
+     - 0.65 ns
    * - SRAM read
-     - 4.50 ns
-     - Macro output into the S5 register
+     - 3.84 ns
+     - 7.31 ns
+     - 9.10 ns
+     - 2.69 ns
+   * - Register to register
+     - 1.59 ns
+     - 0.10 ns
+     - 8.02 ns
+     - 0.08 ns
 
 Verification
 ------------

@@ -183,6 +183,45 @@ SRAM pin or a short cone in front of one.
      - out
      - S8 record registers and the sweeper record register
 
+Timing
+------
+
+The unit was laid out alone with
+``make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45``
+and timed with the parasitics extracted from the routed layout. Every net is
+routed with no router DRC violation, and it has 6,815 cells after synthesis
+and two SRAM macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Path group
+     - Setup, slow
+     - Hold, slow
+     - Setup, fast
+     - Hold, fast
+   * - Input to register
+     - 3.34 ns
+     - 0.66 ns
+     - 4.97 ns
+     - 0.41 ns
+   * - Register to output
+     - 4.30 ns
+     - 1.22 ns
+     - 5.24 ns
+     - 0.56 ns
+   * - SRAM read
+     - 4.32 ns
+     - 7.33 ns
+     - 9.34 ns
+     - 2.70 ns
+   * - Register to register
+     - 4.81 ns
+     - 0.02 ns
+     - 9.35 ns
+     - 0.02 ns
+
 Initialization
 --------------
 

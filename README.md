@@ -80,12 +80,19 @@ customer's figures.
 | Whole design at 80 MHz, before layout | no negative setup slack | +2.65 ns worst setup slack (slow corner), 105,765 cells, 22 SRAM macros, 2.04 mm² logic, 3.24 mm² macros | `make synth` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes | `make gates` |
 | Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 5,530 cells, +1.06 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
-| State stage layout at 80 MHz | routed, no DRC, no negative slack | not met: routed with 0 DRC and +0.02 ns hold, but -1.44 ns setup from a unit input to a config SRAM pin and -0.54 ns to a unit output under the unit's port budgets, +2.85 ns between flops | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
+| State stage layout at 80 MHz | routed, no DRC, no negative slack | 9,345 cells, +1.59 ns setup, +0.08 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
+| Supervision layout at 80 MHz | routed, no DRC, no negative slack | 6,815 cells, +3.34 ns setup, +0.02 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
 
 `make synth` times the netlist without wires. The whole design is past the
 size at which the layout flow is run whole, so `make pnr` lays out one unit
 at a time. `doc/known_issues.rst` lists what is not met or not run, and
 `doc/timing.rst` gives the timing details.
+
+The state stage and the supervision unit are laid out at 20 percent core
+utilization and a placement density of 0.45 (`PNR_UTILIZATION=20
+PNR_DENSITY=0.45`) to leave routing room around their SRAM macros. At the
+default of 40 percent, global routing of the state stage stopped on
+congestion.
 
 `make synth` and `make pnr` need OpenROAD-flow-scripts (`FLOW_HOME`) and the
 IHP SG13G2 PDK (`PDK_ROOT`). `make synth` runs the flow's own synthesis step
