@@ -67,8 +67,10 @@ class corner_publishers extends dmp_corner_test;
     // 300 ms in steps of 20 ms, with state changes and one restart
     for (int step = 0; step < 15; step++) begin
       run_publishers(publishers, 20_000);
+      // Keep the restarting IED two events ahead, so its restart falls behind
       foreach (publishers[i])
-      if ($urandom_range(0, 2) == 0 || i == 11) publishers[i].state_change(env.ptp.tod_ns);
+      if ($urandom_range(0, 2) == 0 || i == 11 || (i == 6 && (step == 5 || step == 6)))
+        publishers[i].state_change(env.ptp.tod_ns);
       if (step == 7) publishers[6].restart(env.ptp.tod_ns);
       note($sformatf(
            "%0d ms: %0d frames, %0d records raised",
