@@ -282,7 +282,8 @@ the forward decision in the same way whenever its frame had no enabled head
 token: a runt (see "Runt frames"), a head descriptor lost to the tap rule, or
 a frame whose SeqNr beat came while ``ENABLE`` was 0 and whose ``tap_tlast``
 came after it was set. An end verdict that forwards to B keeps the tag on
-that copy and strips it on the copy to I (edit 1 applies to I only).
+that copy and strips it on the copy to I (edit 1 applies to I only), and an
+end verdict without ``to_i`` has edit 0.
 
 The end token of a good tagged frame counts ``CntMultiA`` when ``seen_a`` was
 already set before this frame (by an earlier frame from A), else
@@ -506,7 +507,8 @@ register, and an access with ``pslverr`` changes nothing. ``pstrb`` must be
      - RO
      - Way w (0 to 4) of the last read bucket: +0 tag bits 31:0, +4 tag bits
        53:32, +8 flags {``seen_a``, ``seen_b``, ``sent_a``, ``sent_b``,
-       ``delivered``, ``own``} in bits 5:0, +12 age stamp in bits 15:0
+       ``delivered``, ``own``} in bits 5:0, +12 age stamp in bits 15:0. All 0 until the first read
+       completes. A free entry reads as 0.
    * - 0x100 + 4c
      - counters
      - RO

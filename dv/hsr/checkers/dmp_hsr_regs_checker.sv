@@ -65,7 +65,7 @@ module dmp_hsr_regs_checker
   assign cmd_flush = pwdata[17];
   assign cmd_refused = (cmd_read == cmd_flush)
       || (cmd_read && (!table_units_ready || read_busy_q || flush_busy))
-      || (cmd_flush && (!table_units_ready || regs_units_config.enable || flush_busy));
+      || (cmd_flush && (!table_units_ready || regs_units_config.enable || flush_busy || read_busy_q));
 
   // Master side of the protocol
   a_setup_then_access :

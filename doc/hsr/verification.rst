@@ -1,0 +1,370 @@
+HSR/PRP engine verification
+===========================
+
+The top-level testbench drives ``dmp_hsr_top`` through its ports only and
+compares everything it sees with a transaction-level reference model. The model
+is written from the HSR/PRP engine interface specification alone and shares no
+code with the RTL. It takes the package ``dmp_hsr_pkg`` for types, widths,
+register offsets and the bucket hash, and derives the rest (frame fields, slot
+order, table rules, registers and counters) itself. Where the model and the
+design disagree, the specification decides which one is fixed.
+
+Testbench structure
+-------------------
+
+The bench is ``dv/benches/hsr_top.f`` with the top module ``tb_hsr_top``. It
+runs in Verilator with ``--timing``, binds the checkers listed in
+``dv/hsr/checkers/checkers.f`` and uses plain classes, with no UVM. The classes
+sit in packages with a virtual interface handle, so another bench top can reuse
+them (the corner-case bench ``hsr_corner`` does).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``dv/hsr/model/dmp_hsr_model_pkg.sv``
+     - Package ``dmp_hsr_model_pkg``: the frame parser, the slot scheduler,
+       the duplicate table with sweeper and host reads, the verdict rules,
+       registers, counters and interrupt status, in the class
+       ``dmp_hsr_model``
+   * - ``dv/hsr/tb/dmp_hsr_tb_if.sv``
+     - Interface with every port of ``dmp_hsr_top`` and the cycle counter
+   * - ``dv/hsr/tb/dmp_hsr_tap_driver.svh``
+     - One driver per tap: octet arrays as 16-bit beats at an exact cycle,
+       gaps, random idle data, the MAC error bit, and frames that break the
+       tap rule on request
+   * - ``dv/hsr/tb/dmp_hsr_host.svh``
+     - APB4 host with wait states, ``pslverr`` checks and table reads
+   * - ``dv/hsr/tb/dmp_hsr_monitor.svh``
+     - Feeds every sampled cycle to the model and checks verdicts, APB
+       responses, ``ready``, ``irq`` and the outputs in reset
+   * - ``dv/hsr/tb/dmp_hsr_env.svh``
+     - The environment that ties the parts together, with the traffic,
+       register and read-back calls that tests use
+   * - ``dv/hsr/tests/dmp_hsr_top_tests_pkg.sv``
+     - The test base class with frame and random traffic helpers, and one
+       ``.svh`` per test
+
+Frames are built with the frame class of the publisher models
+(``dv/hsr/tb/publishers``), which also writes them to pcap for the tshark
+check of the corner-case bench.
+
+How the model works
+-------------------
+
+The monitor samples the ports once per cycle, after the drivers have set the
+inputs, and passes the sample to the model. The model sees every tap beat with
+its cycle, every completed APB transfer and the reset pin, so it needs no
+information from the tests. It predicts the cycle in which ``ready`` rises
+(1,026 cycles after the first cycle with ``rst_n`` high), places every head and
+end descriptor in the first slot of its kind at least 4 cycles after its beat,
+and decides the tokens in slot order. Each decision adds an expected verdict
+for cycle t + 20 of its beat.
+
+The monitor matches the verdicts of each port and kind to the expected ones in
+order. A verdict within 10 cycles of its expected cycle is still taken as that
+frame's, so a wrong latency is reported and measured rather than shown as a
+missing and an extra verdict. Every field is compared, and a verdict without an
+expected one is an error.
+
+APB reads are predicted from the model state. Where the specification leaves
+the exact cycle of an internal update open, the model does not predict the
+value near it, and the read counts as open. The bits affected and the margins
+are listed below. Bits that a register does not list are always predicted as
+0, and a read of ``COUNT_CLEAR`` is predicted as 0 with no ``pslverr``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Value
+     - Not predicted
+   * - Counters
+     - Within 30 cycles of a count, and until the next clear when a count came
+       within 30 cycles before a ``COUNT_CLEAR`` write
+   * - ``IRQ_STATUS`` and ``irq``
+     - Within 30 cycles of an event, and after a clear that came within 30
+       cycles of an event of the same bit
+   * - ``STATUS.FLUSH_BUSY``
+     - The first 2 and the last 4 cycles of the 1,024-cycle flush, and 8
+       cycles after it
+   * - ``STATUS.READ_BUSY``, ``TABLE_DATA``
+     - From the maintenance slot of the read to 8 cycles later. A write of
+       ``TABLE_CMD`` within 3 cycles of a maintenance slot can be served in it
+       or in the next, and only the words that agree in both copies are
+       predicted.
+   * - ``SEQ_COUNTER``
+     - Before a written value has reached the counter, and within 8 cycles of
+       an end token of I
+   * - Tag and stamp of a free way
+     - Always, only its flags are compared
+
+Choices where the specification is silent
+-----------------------------------------
+
+The model makes the following choices. Each one is an open question for the
+specification, and none of them has been seen to disagree with the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Model
+   * - Edit of an end verdict that forwards to the other ring port but does
+       not deliver
+     - Edit 0, because there is no copy to I to strip
+   * - ``CntMultiA`` of a good end token whose entry left the table after
+       its head token found ``seen_a`` already set
+     - Counted, since ``seen_a`` was set by an earlier frame
+   * - With ``FCS_PRESENT`` set, whether FCS octets count as arrived for the
+       six DA octets and for the HSR EtherType at octet 13 + V
+     - They count, because header fields are read from the octets on the tap
+   * - ``TABLE_DATA`` before the first host read
+     - Not predicted, only the bits that the register does not list are
+       checked as 0
+
+Tests of the top-level bench
+----------------------------
+
+Every test uses a fixed seed, prints its progress and ends with ``TEST PASSED``
+or ``TEST FAILED``. The monitor checks verdicts, APB responses and reset
+behaviour in every test, so the table lists only what each test adds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - ``hsr_top_smoke``
+     - Reset, register reset values and one HSR frame pair
+   * - ``hsr_top_registers``
+     - An access in the first cycle after reset, table commands before
+       ``ready``, every register offset with unlisted, misaligned, read-only
+       and partial-strobe accesses, reserved bits written as 1 and read as 0,
+       ``COUNT_CLEAR`` reading 0, the ``CTRL`` interlocks, the
+       ``FORGET_TIME`` limit, ``SEQ_COUNTER`` locked while enabled and rolling
+       over, ``TABLE_CMD`` rules, a flush refused while a read runs, a flush
+       with its interlocks, ``IRQ_STATUS`` clearing and ``COUNT_CLEAR``
+   * - ``hsr_top_hsr_basic``
+     - With and without cut-through: both copies in either order and in the
+       same cycle, single copies, a copy seen twice, VLAN tags, own frames
+       from I coming back, link-local and untagged frames with both
+       ``UNTAGGED_DELIVER`` values, tagged frames from I, MAC errors and bad
+       tags with their take-back, and a MAC error on the copy whose head token
+       inserted the entry after the other copy was delivered
+   * - ``hsr_top_prp_basic``
+     - With and without the FCS on the taps: first copy delivered, duplicates
+       in either order, a copy seen twice on one LAN, wrong LanId, frames
+       without a good trailer, VLAN tags, MAC errors, and trailers added to
+       frames from I
+   * - ``hsr_top_disabled``
+     - Reason ``DISABLED`` in HSR and PRP, the table read back empty, the same
+       frames then taken as first copies, and ``ENABLE`` cleared with frames
+       on the taps
+   * - ``hsr_top_counters_table``
+     - Random traffic with faults in HSR with and without cut-through and in
+       PRP, then every counter and the buckets in use against the model
+   * - ``hsr_top_reset_mid_traffic``
+     - Three resets at random points of traffic with a host read pending, an
+       APB transfer held over the reset, an access in the first cycle after
+       reset, frames starting in the cycle in which ``ready`` rises, register
+       values, counters and buckets after reset, then traffic again
+   * - ``hsr_top_line_rate``
+     - 1,500 frames of 64 octets on each tap, one every 54 cycles, copies on
+       A and B up to 11 cycles apart, and the latency figures
+   * - ``hsr_top_stamps``
+     - Age stamps of head and end tokens on both sides of a stamp unit
+       boundary
+   * - ``hsr_top_sweeper``
+     - The bucket the sweeper visits in each maintenance slot, a host read
+       taking a slot, expiry at exactly ``FORGET_TIME``, buckets with two
+       expired entries seen on A only swept next to tokens of other buckets,
+       one entry freed and counted per visit and the other on the next visit,
+       host reads with
+       a token of the same bucket just before and just after their slot, and a
+       copy that comes after its entry expired and before the sweeper reached
+       it
+   * - ``hsr_top_tap_rule``
+     - Frames on each port and on all three at once that end or complete their
+       SeqNr 11 cycles after the last kept descriptor, frames that end on
+       their SeqNr beat and lose both descriptors (two overruns), the end
+       token that forwards a frame whose head descriptor was lost, the
+       overrun counters and ``IRQ_STATUS.OVERRUN``
+   * - ``hsr_top_random``
+     - Long random traffic with every fault: lost, repeated and corrupted
+       copies, MAC errors, bad sizes, frames cut inside the tag, runt frames,
+       bursts that break the tap rule, own frames, a short ``FORGET_TIME`` so
+       that the sweeper and expired ways count, full buckets with live
+       evictions, host reads and counter reads under traffic, mode changes and
+       a flush
+
+Tests of the corner-case bench
+------------------------------
+
+The corner-case bench (``dv/benches/hsr_corner.f``, top module
+``tb_hsr_corner``) reuses the environment. On top of the model's checks, its
+tests record every verdict and compare the ones that the case is about with
+expectations worked by hand from the specification, and print how many of
+them held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Checks
+   * - ``hsr_corner_adjacent_slots``
+     - Both copies at every phase of the period and up to 3 cycles apart, in
+       HSR with and without cut-through and in PRP, so that their tokens take
+       adjacent slots, and a looping third copy. Without cut-through the
+       second copy is forwarded with reason ``DUPLICATE``.
+   * - ``hsr_corner_mac_error``
+     - A MAC error on a forwarded frame with a correct SeqNr, with a SeqNr
+       corrupted into the next one and in each of its 16 bits, then the real
+       frame of that key, a head token that hit, the other copy in flight,
+       a bad size in place of the MAC error, and no forwarding without
+       cut-through
+   * - ``hsr_corner_writeback_distance``
+     - Pairs of tokens of one bucket at every slot distance behind a
+       write-back, with the same key, two keys and an own entry
+   * - ``hsr_corner_bucket_full``
+     - Five live keys and a sixth that evicts, the oldest stamp evicted rather
+       than the lowest way, complete entries evicted without a count, and PRP
+       entries of one LAN counting ``CntUniqueA`` and ``CNT_LIVE_EVICT``
+   * - ``hsr_corner_expiry``
+     - A second copy within the forget time, after expiry and sweep, after
+       expiry but before the sweep, one unit apart across the boundary, and
+       with a forget time of 0
+   * - ``hsr_corner_rollover``
+     - The sequence counter rolling over in HSR and PRP, with the ring copies
+       of the own frames removed
+   * - ``hsr_corner_truncated``
+     - Frames cut inside the HSR tag, with and without VLAN, inside the
+       EtherType, and PRP frames cut inside the trailer and the FCS
+   * - ``hsr_corner_runt``
+     - Runts of 18 to 40 octets at every phase, the end token first or the
+       head token first, with and without a MAC error, and runt pairs
+       forwarded once each way and delivered once
+   * - ``hsr_corner_flush_enable``
+     - A flush against ``ENABLE`` with traffic running, writes during the
+       flush, the table empty after it, and a frame whose SeqNr beat came
+       while disabled and whose ``tap_tlast`` came after ``ENABLE`` was set,
+       whose end token forwards it
+   * - ``hsr_corner_mode_change``
+     - Locked fields refused while enabled, and mode changes with traffic
+       running
+   * - ``hsr_corner_prp_load``
+     - PRP at line rate with LAN B silent, where ``CntUniqueA`` counts every
+       entry that leaves, and with both LANs healthy, where
+       ``CNT_LIVE_EVICT`` stays unchanged
+   * - ``hsr_corner_model_cases``
+     - The cases of the Murphi models: an entry evicted or swept between the
+       head and end tokens, a take-back that keeps the flags of the other
+       copy, a take-back that finds its key in another way, a frame from I
+       that finds its key, a runt head token after its end token, and PRP
+       multi and duplicate counts
+   * - ``hsr_corner_header_rules``
+     - A DA cut before its sixth octet, short frames from I whose LSDU size
+       wraps modulo 4,096, HSR-tagged link-local frames on A, B and I,
+       4,200-octet frames against the saturated length, and runts with the
+       FCS on the tap whose SeqNr octets are their FCS, at every phase
+   * - ``hsr_corner_pcap_tshark``
+     - Node frames and the frames that the switch makes from the verdicts,
+       written to pcap and decoded by tshark, against the model's fields
+   * - ``hsr_corner_publishers``
+     - Ring and LAN node models with every fault, two seeds
+   * - ``hsr_corner_duplicate_target``
+     - All three taps at line rate over more than 200,000 frames with copies
+       up to 100 us apart, the share of duplicates passed and of own frames
+       removed
+
+Cover points
+------------
+
+The model counts the cover points below and the environment prints them at the
+end of every test, with the errors of the test summed by what failed. A test
+fails when a cover point that it requires was not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Cover point
+     - Required by
+   * - Both copies of a key in adjacent slots (heads, ends)
+     - ``hsr_top_line_rate``, ``hsr_top_random``
+   * - End token taken before its head token (runt frame)
+     - ``hsr_top_random``
+   * - Take-back that leaves the entry free, and one that clears flags only
+     - ``hsr_top_random``
+   * - End verdict that forwards without delivering
+     - ``hsr_top_random``
+   * - Insert by eviction, live eviction, sweep frees an entry, flush
+     - ``hsr_top_random``
+   * - Overrun of a head and of an end descriptor
+     - ``hsr_top_tap_rule``, ``hsr_top_random``
+   * - Both descriptors of one beat lost, end token forwards after a lost head
+     - ``hsr_top_tap_rule``
+   * - End token forwards after a disabled head token
+     - ``hsr_corner_flush_enable``
+   * - Host read of a bucket that a token changed in the same period, sweep
+       that leaves an entry seen on one LAN for a later visit
+     - ``hsr_top_sweeper``
+   * - Take-back that finds its key in another way, good end token that
+       misses the entry of its head token
+     - ``hsr_corner_model_cases``
+   * - Take-back that leaves the entry free
+     - ``hsr_corner_header_rules``
+
+A head token of one port cannot be taken before the end token of the frame
+ahead of it on that port. Under the tap rule the head slot always falls at
+least 8 cycles after that end slot, so there is no cover point for it.
+
+Running
+-------
+
+You run the bench with the regression runner, in a build folder of your
+choice::
+
+   DMP_BUILD=build/hsr python3 dv/run_tests.py --bench hsr_top --jobs 2
+
+Add ``+MODEL_TRACE`` to a test's command line to print every decision of the
+model, ``+TRACE`` to print every verdict checked, ``+TRACE_READS`` to print
+every APB read with its prediction, and ``+ALL_BUCKETS`` to make every table
+check read all 1,024 buckets.
+
+Results
+-------
+
+The figures below come from a run of both benches with the command above
+(add ``--bench hsr_corner``), against the RTL in the tree at the time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Figure
+     - Target
+     - Measured
+   * - Head verdict latency L_H
+     - 24 or less, no variation
+     - 20, variation 0 (``hsr_top_line_rate``)
+   * - End verdict latency L_E
+     - 24 or less, no variation
+     - 20, variation 0 (``hsr_top_line_rate``)
+   * - Duplicates passed
+     - Below 1 in 10,000
+     - 0 of 50,178 copies (``hsr_corner_duplicate_target``)
+   * - Own frames removed
+     - All
+     - 33,734 of 33,734 (``hsr_corner_duplicate_target``)
+
+28 of the 29 test runs passed. ``hsr_top_registers`` fails because the
+register checker asserts that a ``FLUSH`` command is accepted while a host
+read runs, which the specification refuses. The RTL refuses it, and the
+assertion stops the test. With that command left out, the rest of the test
+passes.

@@ -1,0 +1,102 @@
+// HSR/PRP corner-case tests
+
+package dmp_hsr_corner_tests_pkg;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  import dmp_hsr_pkg::*;
+  import dmp_hsr_model_pkg::*;
+  import dmp_hsr_tb_pkg::*;
+  import dmp_hsr_publishers_pkg::*;
+  import dmp_hsr_pcap_pkg::*;
+  import dmp_hsr_top_tests_pkg::*;
+
+  `include "dmp_hsr_corner_test.svh"
+  `include "hsr_corner_adjacent_slots.svh"
+  `include "hsr_corner_mac_error.svh"
+  `include "hsr_corner_writeback_distance.svh"
+  `include "hsr_corner_bucket_full.svh"
+  `include "hsr_corner_expiry.svh"
+  `include "hsr_corner_rollover.svh"
+  `include "hsr_corner_truncated.svh"
+  `include "hsr_corner_runt.svh"
+  `include "hsr_corner_flush_enable.svh"
+  `include "hsr_corner_mode_change.svh"
+  `include "hsr_corner_prp_load.svh"
+  `include "hsr_corner_pcap_tshark.svh"
+  `include "hsr_corner_publishers.svh"
+  `include "hsr_corner_duplicate_target.svh"
+  `include "hsr_corner_model_cases.svh"
+  `include "hsr_corner_header_rules.svh"
+
+  function automatic dmp_hsr_corner_test create_corner_test(string name, dmp_hsr_env env);
+    case (name)
+      "hsr_corner_adjacent_slots": begin
+        hsr_corner_adjacent_slots test = new(env, name);
+        return test;
+      end
+      "hsr_corner_mac_error": begin
+        hsr_corner_mac_error test = new(env, name);
+        return test;
+      end
+      "hsr_corner_writeback_distance": begin
+        hsr_corner_writeback_distance test = new(env, name);
+        return test;
+      end
+      "hsr_corner_bucket_full": begin
+        hsr_corner_bucket_full test = new(env, name);
+        return test;
+      end
+      "hsr_corner_expiry": begin
+        hsr_corner_expiry test = new(env, name);
+        return test;
+      end
+      "hsr_corner_rollover": begin
+        hsr_corner_rollover test = new(env, name);
+        return test;
+      end
+      "hsr_corner_truncated": begin
+        hsr_corner_truncated test = new(env, name);
+        return test;
+      end
+      "hsr_corner_runt": begin
+        hsr_corner_runt test = new(env, name);
+        return test;
+      end
+      "hsr_corner_flush_enable": begin
+        hsr_corner_flush_enable test = new(env, name);
+        return test;
+      end
+      "hsr_corner_mode_change": begin
+        hsr_corner_mode_change test = new(env, name);
+        return test;
+      end
+      "hsr_corner_prp_load": begin
+        hsr_corner_prp_load test = new(env, name);
+        return test;
+      end
+      "hsr_corner_pcap_tshark": begin
+        hsr_corner_pcap_tshark test = new(env, name);
+        return test;
+      end
+      "hsr_corner_publishers": begin
+        hsr_corner_publishers test = new(env, name);
+        return test;
+      end
+      "hsr_corner_duplicate_target": begin
+        hsr_corner_duplicate_target test = new(env, name);
+        return test;
+      end
+      "hsr_corner_model_cases": begin
+        hsr_corner_model_cases test = new(env, name);
+        return test;
+      end
+      "hsr_corner_header_rules": begin
+        hsr_corner_header_rules test = new(env, name);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,124 @@
+// Sweeper order, host reads in its slots and the expiry limit
+
+class hsr_top_sweeper extends dmp_hsr_top_test;
+  function new(dmp_hsr_env env);
+    super.new(env);
+  endfunction
+
+  // Single copy on A of a key in the given bucket
+  task insert(int index, int bucket, longint cycle);
+    bit [47:0] source = node(40 + index);
+    bit [15:0] seq = dmp_hsr_seq_in_bucket(source, 6'(index), 10'(bucket));
+    env.wait_until(cycle);
+    void'(env.send(PORT_A, hsr(source, seq)));
+  endtask
+
+  task read_unique(longint cycle);
+    bit [31:0] data;
+    env.wait_until(cycle - 1);
+    env.host.read(REG_COUNTERS + 12'(4 * CNT_UNIQUE_A), data);
+    progress($sformatf("CntUniqueA %0d, model %0d", data, env.model.counters[CNT_UNIQUE_A]));
+  endtask
+
+  task body();
+    longint ready;
+    longint maint;
+    longint near;
+    bit [15:0] seq;
+    int bucket;
+    bit [31:0] data;
+    longint visits;
+
+    env.reset(8);
+    env.wait_ready();
+    ready = env.model.ready_cycle;
+    maint = ready + MAINT_OFFSET;
+    env.configure(1'b0);
+    env.host.write(REG_FORGET_TIME, 32'd1);
+
+    // Entries of stamp 0 in buckets 600 and 624, and of stamp 1 in bucket 800
+    insert(0, 600, ready + 200);
+    insert(1, 624, ready + 400);
+    insert(4, 623, ready + 600);
+    insert(5, 625, ready + 800);
+    insert(6, 626, ready + 1000);
+    insert(2, 800, ready + 5000);
+
+    // Buckets of two entries each, swept next to tokens of other buckets
+    for (int j = 0; j < 5; j++) begin
+      insert(10 + 2 * j, 700 + 10 * j, ready + 1100 + 160 * j);
+      insert(11 + 2 * j, 700 + 10 * j, ready + 1180 + 160 * j);
+    end
+
+    // Bucket 600 is swept in maintenance slot 600
+    read_unique(maint + 12 * 600 - 60);
+    read_unique(maint + 12 * 600 + 60);
+
+    // A host read takes slot 624, so bucket 624 waits for slot 625; a head token of the
+    // read bucket just after slot 624 is not in the copy
+    void'(env.send_seq_at(
+        PORT_A,
+        hsr(
+            node(47), dmp_hsr_seq_in_bucket(node(47), 6'd7, 10'd5)
+        ),
+        maint + 12 * 624 + 2 - 4
+    ));
+    env.wait_until(maint + 12 * 624 - 8);
+    env.host.write(REG_TABLE_CMD, 32'h0001_0000 | 32'd5);
+    read_unique(maint + 12 * 626 + 60);
+    env.host.read(REG_TABLE_DATA + 12'h008, data);
+    env.host.read(REG_TABLE_DATA + 12'h018, data);
+
+    // Tokens 4 and 2 cycles before and after the sweep of a full bucket
+    near = maint + 12 * 701;
+    void'(env.send_tlast_at(PORT_B, hsr(node(60), 16'h0100), near - 4 - 4));
+    near = maint + 12 * 711;
+    void'(env.send_tlast_at(PORT_I, interlink(node(61)), near - 2 - 4));
+    near = maint + 12 * 721;
+    void'(env.send_seq_at(PORT_A, hsr(node(62), 16'h0100), near + 2 - 4));
+    near = maint + 12 * 731;
+    void'(env.send_seq_at(PORT_B, hsr(node(63), 16'h0100), near + 4 - 4));
+    env.wait_until(maint + 12 * 760);
+    for (int j = 0; j < 5; j++) env.read_bucket(700 + 10 * j);
+
+    // Bucket 800 is swept in slot 801 with an age of exactly FORGET_TIME
+    read_unique(maint + 12 * 801 - 60);
+    read_unique(maint + 12 * 801 + 60);
+    for (int b = 623; b <= 626; b++) env.read_bucket(b);
+    env.read_bucket(600);
+    env.read_bucket(800);
+
+    // Each bucket of two entries seen on A only kept its second entry for the next visit
+    visits = env.model.sweep_visits + NUM_BUCKETS - env.model.sweep_bucket + 745;
+    while (env.model.sweep_visits < visits) env.wait_cycles(100);
+    for (int j = 0; j < 5; j++) env.read_bucket(700 + 10 * j);
+    env.require_cover('{"sweep leaves a one-LAN entry for a later visit"});
+    progress("entries seen on one LAN swept one per LAN and visit");
+
+    // A host read holds the entry that an end token of I inserted in the slot just before
+    env.host.write(REG_FORGET_TIME, 32'(FORGET_TIME_RESET));
+    read_seq_counter(seq);
+    bucket = int'(dmp_hsr_bucket(node(65), seq));
+    near   = env.slot_of(KIND_MAINT, env.cycle() + 60);
+    void'(env.send_tlast_at(PORT_I, interlink(node(65)), near - 2 - 4));
+    env.wait_until(near - 8);
+    env.host.write(REG_TABLE_CMD, 32'h0001_0000 | 32'(bucket));
+    env.wait_cycles(20);
+    for (int i = 0; i < 4 * NUM_WAYS; i++) env.host.read(REG_TABLE_DATA + 12'(4 * i), data);
+    env.require_cover('{"host read of a bucket decided in the same period"});
+    progress($sformatf("host read of bucket %0d next to an end token of I", bucket));
+
+    // The second copy of a key comes after the entry expired and before the sweeper
+    // reaches it, so it is a new frame
+    env.host.write(REG_FORGET_TIME, 32'd1);
+    bucket = (env.model.sweep_bucket + 520) % NUM_BUCKETS;
+    seq = dmp_hsr_seq_in_bucket(node(70), 6'd9, 10'(bucket));
+    void'(env.send(PORT_A, hsr(node(70), seq)));
+    env.wait_verdicts();
+    near = ready + 4096 * ((env.cycle() - ready) / 4096 + 1);
+    void'(env.send(PORT_B, hsr(node(70), seq), near + 50));
+    env.wait_verdicts();
+    env.read_bucket(bucket);
+    progress($sformatf("copy after expiry in bucket %0d", bucket));
+  endtask
+endclass
