@@ -60,7 +60,9 @@ package dmp_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   // Verdict reasons
-  typedef enum logic [4:0] {
+  localparam int unsigned REASON_W = 5;
+
+  typedef enum logic [REASON_W-1:0] {
     REASON_INITIAL            = 5'd0,
     REASON_NEW_EVENT          = 5'd1,
     REASON_RETRANSMISSION     = 5'd2,
@@ -84,7 +86,9 @@ package dmp_pkg;
   localparam int unsigned NUM_REASONS = 18;
 
   // Verdict actions
-  typedef enum logic [1:0] {
+  localparam int unsigned ACTION_W = 2;
+
+  typedef enum logic [ACTION_W-1:0] {
     ACTION_FORWARD  = 2'd0,
     ACTION_DROP     = 2'd1,
     ACTION_COPY     = 2'd2,

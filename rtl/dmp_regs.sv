@@ -38,56 +38,56 @@ module dmp_regs
 );
 
   // Access decode and read capture
-  dmp_reg_decode_t                                     setup_decode;
-  dmp_reg_select_e                                     access_select_q;
-  logic                      [   APB_DATA_W-1:0]       read_value;
-  logic                      [   APB_DATA_W-1:0]       read_data_q;
+  dmp_reg_decode_t                                             setup_decode;
+  dmp_reg_select_e                                             access_select_q;
+  logic                      [   APB_DATA_W-1:0]               read_value;
+  logic                      [   APB_DATA_W-1:0]               read_data_q;
 
   // Access checks and write strobes
-  logic                                                access_cmd_group;
-  logic                      [   APB_DATA_W-1:0]       cmd_write_word;
-  logic                                                cmd_opcode_legal;
-  logic                                                access_error;
-  logic                                                write_enable;
-  logic                                                cmd_start;
+  logic                                                        access_cmd_group;
+  logic                      [   APB_DATA_W-1:0]               cmd_write_word;
+  logic                                                        cmd_opcode_legal;
+  logic                                                        access_error;
+  logic                                                        write_enable;
+  logic                                                        cmd_start;
 
   // Read-write registers
-  logic                      [        INT_W-1:0]       int_enable_q;
-  logic                      [QUEUE_LEVEL_W-1:0]       queue_threshold_q;
-  logic                      [   APB_DATA_W-1:0]       queue_age_limit_q;
-  logic                      [  NUM_REASONS-1:0][ 1:0] action_q;
-  dmp_cmd_word_t                                       cmd_q;
-  dmp_location_word_t                                  cmd_location_q;
-  logic                      [        SUB_W-1:0]       cmd_sub_id_q;
-  logic                      [        MAC_W-1:0]       cmd_dst_mac_q;
-  dmp_vid_appid_word_t                                 cmd_vid_appid_q;
-  dmp_entry_word_t                                     cmd_entry_q;
-  logic                      [      COUNT_W-1:0]       cmd_conf_rev_q;
-  dmp_config_flags_word_t                              cmd_config_flags_q;
+  logic                      [        INT_W-1:0]               int_enable_q;
+  logic                      [QUEUE_LEVEL_W-1:0]               queue_threshold_q;
+  logic                      [   APB_DATA_W-1:0]               queue_age_limit_q;
+  logic                      [  NUM_REASONS-1:0][ACTION_W-1:0] action_q;
+  dmp_cmd_word_t                                               cmd_q;
+  dmp_location_word_t                                          cmd_location_q;
+  logic                      [        SUB_W-1:0]               cmd_sub_id_q;
+  logic                      [        MAC_W-1:0]               cmd_dst_mac_q;
+  dmp_vid_appid_word_t                                         cmd_vid_appid_q;
+  dmp_entry_word_t                                             cmd_entry_q;
+  logic                      [      COUNT_W-1:0]               cmd_conf_rev_q;
+  dmp_config_flags_word_t                                      cmd_config_flags_q;
 
   // Command progress and result
-  logic                                                cmd_busy_q;
-  logic                                                cmd_valid_q;
-  dmp_result_regs_t                                    result_d;
-  dmp_result_regs_t                                    result_q;
+  logic                                                        cmd_busy_q;
+  logic                                                        cmd_valid_q;
+  dmp_result_regs_t                                            result_d;
+  dmp_result_regs_t                                            result_q;
 
   // Counters and interrupt
-  logic                      [    NUM_PORTS-1:0][31:0] overrun_count_q;
-  logic                      [        INT_W-1:0]       int_set;
-  logic                      [        INT_W-1:0]       int_clear;
-  logic                      [        INT_W-1:0]       int_status;
+  logic                      [    NUM_PORTS-1:0][ COUNT_W-1:0] overrun_count_q;
+  logic                      [        INT_W-1:0]               int_set;
+  logic                      [        INT_W-1:0]               int_clear;
+  logic                      [        INT_W-1:0]               int_status;
 
   // Read fields
-  dmp_result_location_word_t                           result_location_word;
-  dmp_hash_word_t                                      result_hash_word;
-  dmp_entry_word_t                                     result_entry_word;
-  dmp_vid_appid_word_t                                 result_vid_appid_word;
-  dmp_config_flags_word_t                              result_config_flags_word;
-  dmp_state_flags_word_t                               result_state_flags_word;
-  dmp_head_info_word_t                                 head_info_word;
-  logic                      [        TOD_W-1:0]       head_timestamp;
+  dmp_result_location_word_t                                   result_location_word;
+  dmp_hash_word_t                                              result_hash_word;
+  dmp_entry_word_t                                             result_entry_word;
+  dmp_vid_appid_word_t                                         result_vid_appid_word;
+  dmp_config_flags_word_t                                      result_config_flags_word;
+  dmp_state_flags_word_t                                       result_state_flags_word;
+  dmp_head_info_word_t                                         head_info_word;
+  logic                      [        TOD_W-1:0]               head_timestamp;
 
-  logic                                                unused_inputs;
+  logic                                                        unused_inputs;
 
   // Decode the address in the setup phase
   assign setup_decode = dmp_reg_decode(paddr);
@@ -144,7 +144,7 @@ module dmp_regs
       int_enable_q      <= '0;
       queue_threshold_q <= QUEUE_THRESHOLD_RESET;
       queue_age_limit_q <= QUEUE_AGE_LIMIT_RESET;
-      action_q          <= {ACTION_1_RESET[3:0], ACTION_0_RESET};
+      action_q          <= {ACTION_1_W'(ACTION_1_RESET), ACTION_0_RESET};
     end else if (write_enable) begin
       unique case (access_select_q)
         SEL_INT_ENABLE: begin
@@ -160,11 +160,13 @@ module dmp_regs
           queue_age_limit_q <= dmp_strobe_merge(queue_age_limit_q, pwdata, pstrb);
         end
         SEL_ACTION_0: begin
-          action_q[15:0] <= dmp_strobe_merge(action_q[15:0], pwdata, pstrb);
+          action_q[ACTION_0_REASONS-1:0] <=
+              dmp_strobe_merge(action_q[ACTION_0_REASONS-1:0], pwdata, pstrb);
         end
         SEL_ACTION_1: begin
-          action_q[17:16] <=
-              4'(dmp_strobe_merge(APB_DATA_W'(action_q[17:16]), pwdata, pstrb) & ACTION_1_MASK);
+          action_q[NUM_REASONS-1:ACTION_0_REASONS] <=
+              ACTION_1_W'(dmp_strobe_merge(APB_DATA_W'(action_q[NUM_REASONS-1:ACTION_0_REASONS]),
+                                           pwdata, pstrb) & ACTION_1_MASK);
         end
         default: ;
       endcase
@@ -410,8 +412,8 @@ module dmp_regs
       SEL_INT_ENABLE:           read_value = APB_DATA_W'(int_enable_q);
       SEL_QUEUE_THRESHOLD:      read_value = APB_DATA_W'(queue_threshold_q);
       SEL_QUEUE_AGE_LIMIT:      read_value = queue_age_limit_q;
-      SEL_ACTION_0:             read_value = action_q[15:0];
-      SEL_ACTION_1:             read_value = APB_DATA_W'(action_q[17:16]);
+      SEL_ACTION_0:             read_value = action_q[ACTION_0_REASONS-1:0];
+      SEL_ACTION_1:             read_value = APB_DATA_W'(action_q[NUM_REASONS-1:ACTION_0_REASONS]);
       SEL_CMD:                  read_value = cmd_q;
       SEL_CMD_STATUS:           read_value = APB_DATA_W'(cmd_busy_q);
       SEL_CMD_LOCATION:         read_value = cmd_location_q;

@@ -50,6 +50,10 @@ package dmp_regs_pkg;
   localparam int unsigned WORD_BYTES = APB_DATA_W / 8;
   localparam int unsigned COUNTER_INDEX_W = 5;
 
+  // Action fields, ACTION_0 holds the first reasons and ACTION_1 the rest
+  localparam int unsigned ACTION_0_REASONS = APB_DATA_W / ACTION_W;
+  localparam int unsigned ACTION_1_W = (NUM_REASONS - ACTION_0_REASONS) * ACTION_W;
+
   // Constant and reset values
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h444D_5001;
   localparam logic [QUEUE_LEVEL_W-1:0] QUEUE_THRESHOLD_RESET = 12'd1;

@@ -23,12 +23,12 @@ module dmp_top
     input logic [NUM_PORTS-1:0]                 tap_tuser,
 
     // Verdicts
-    output logic [NUM_PORTS-1:0]            verdict_valid,
-    output logic [NUM_PORTS-1:0][      1:0] verdict_action,
-    output logic [NUM_PORTS-1:0][      4:0] verdict_reason,
-    output logic [NUM_PORTS-1:0]            verdict_hit,
-    output logic [NUM_PORTS-1:0][SUB_W-1:0] verdict_sub_id,
-    output logic [NUM_PORTS-1:0][TOD_W-1:0] verdict_timestamp,
+    output logic [NUM_PORTS-1:0]               verdict_valid,
+    output logic [NUM_PORTS-1:0][ACTION_W-1:0] verdict_action,
+    output logic [NUM_PORTS-1:0][REASON_W-1:0] verdict_reason,
+    output logic [NUM_PORTS-1:0]               verdict_hit,
+    output logic [NUM_PORTS-1:0][   SUB_W-1:0] verdict_sub_id,
+    output logic [NUM_PORTS-1:0][   TOD_W-1:0] verdict_timestamp,
 
     // Status
     output logic ready,

@@ -3,20 +3,20 @@
 module dmp_verdict
   import dmp_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             rmw_verdict_result_valid_s9,
-    input  dmp_frame_result_t                                rmw_verdict_result_s9,
-    input  dmp_action_e       [NUM_REASONS-1:0]              regs_verdict_action,
-    input  logic                                             regs_units_count_clear,
-    output logic              [  NUM_PORTS-1:0]              verdict_valid,
-    output logic              [  NUM_PORTS-1:0][        1:0] verdict_action,
-    output logic              [  NUM_PORTS-1:0][        4:0] verdict_reason,
-    output logic              [  NUM_PORTS-1:0]              verdict_hit,
-    output logic              [  NUM_PORTS-1:0][  SUB_W-1:0] verdict_sub_id,
-    output logic              [  NUM_PORTS-1:0][  TOD_W-1:0] verdict_timestamp,
-    output logic              [NUM_REASONS-1:0][COUNT_W-1:0] verdict_regs_reason_count,
-    output logic              [  NUM_PORTS-1:0][COUNT_W-1:0] verdict_regs_port_count
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              rmw_verdict_result_valid_s9,
+    input  dmp_frame_result_t                                 rmw_verdict_result_s9,
+    input  dmp_action_e       [NUM_REASONS-1:0]               regs_verdict_action,
+    input  logic                                              regs_units_count_clear,
+    output logic              [  NUM_PORTS-1:0]               verdict_valid,
+    output logic              [  NUM_PORTS-1:0][ACTION_W-1:0] verdict_action,
+    output logic              [  NUM_PORTS-1:0][REASON_W-1:0] verdict_reason,
+    output logic              [  NUM_PORTS-1:0]               verdict_hit,
+    output logic              [  NUM_PORTS-1:0][   SUB_W-1:0] verdict_sub_id,
+    output logic              [  NUM_PORTS-1:0][   TOD_W-1:0] verdict_timestamp,
+    output logic              [NUM_REASONS-1:0][ COUNT_W-1:0] verdict_regs_reason_count,
+    output logic              [  NUM_PORTS-1:0][ COUNT_W-1:0] verdict_regs_port_count
 );
 
   // A result leaves S9 in cycle t0 + 11 + w and waits 8 - w cycles here
@@ -31,14 +31,14 @@ module dmp_verdict
     logic [TOD_W-1:0] timestamp;
   } hold_entry_t;
 
-  dmp_action_e                      result_action_s9;
-  hold_entry_t                      result_entry_s9;
+  dmp_action_e                             result_action_s9;
+  hold_entry_t                             result_entry_s9;
 
-  logic        [NUM_PORTS-1:0]      hold_valid_q;
-  logic        [NUM_PORTS-1:0][3:0] hold_count_q;
-  hold_entry_t [NUM_PORTS-1:0]      hold_entry_q;
-  logic        [NUM_PORTS-1:0]      hold_release;
-  logic        [NUM_PORTS-1:0]      hold_capture;
+  logic        [NUM_PORTS-1:0]             hold_valid_q;
+  logic        [NUM_PORTS-1:0][SLOT_W-1:0] hold_count_q;
+  hold_entry_t [NUM_PORTS-1:0]             hold_entry_q;
+  logic        [NUM_PORTS-1:0]             hold_release;
+  logic        [NUM_PORTS-1:0]             hold_capture;
 
   // Map the reason to its action, reserved value drops
   always_comb begin
@@ -69,7 +69,7 @@ module dmp_verdict
         hold_count_q[port] <= '0;
       end else if (hold_capture[port]) begin
         hold_valid_q[port] <= 1'b1;
-        hold_count_q[port] <= 4'(EQUALIZE_BASE) - rmw_verdict_result_s9.slot_wait;
+        hold_count_q[port] <= SLOT_W'(EQUALIZE_BASE) - rmw_verdict_result_s9.slot_wait;
       end else if (hold_release[port]) begin
         hold_valid_q[port] <= 1'b0;
       end else if (hold_valid_q[port]) begin
