@@ -11,8 +11,12 @@ set_clock_uncertainty -setup 0.25 [get_clocks core_clk]
 # Port delays
 # Ports of the top face the switch, whose logic beyond the port is given 30
 # percent of the period. In a unit layout every other port faces another unit,
-# and both ends of such a boundary are given half the period, so the two sides
-# of any path between units add up to one period. The minimum delays model a
+# and the period is shared between the two ends of such a boundary, so the two
+# shares of any path between units add up to one period. A boundary driven
+# straight from a flop gives the driving unit 20 percent for clock-to-output
+# and wire, and the receiving unit the other 80 percent. Every other boundary
+# is split in half. A feedthrough such as the slot mux of the scheduler can
+# only be met under the first kind of boundary. The minimum delays model a
 # flop on the far side with 0.3 ns clock-to-output and a hold time that its own
 # clock-to-output covers. tod_ns is driven by the counter of the switch's 1588
 # clock in the same clock domain, so its real delay is well under this budget.
@@ -23,21 +27,39 @@ set switch_ports {
   verdict_valid verdict_action verdict_reason verdict_hit verdict_sub_id verdict_timestamp
   ready psel penable pwrite paddr pwdata pstrb pprot prdata pready pslverr irq
 }
+# Boundaries driven straight from a flop, named on both ends
+set flop_ports {
+  init_units_active init_units_index init_parser_ready init_sched_ready init_regs_ready
+  init_sup_ready
+  parser_sched_valid_p2 parser_sched_desc_p2 parser_regs_overrun
+  regs_sched_cmd_valid regs_sched_cmd regs_verdict_action
+  table_rmw_token_s3
+  verdict_regs_reason_count verdict_regs_port_count
+  queue_regs_level queue_regs_drop queue_regs_drop_count
+}
 set switch_budget [expr {0.3 * $clk_period}]
+set flop_budget [expr {0.2 * $clk_period}]
 set unit_budget [expr {0.5 * $clk_period}]
 
-proc port_budget {port} {
-  global switch_ports switch_budget unit_budget
+# Give the far end of a port its share, which is the driver for an input
+proc port_budget {port direction} {
+  global switch_ports flop_ports switch_budget flop_budget unit_budget clk_period
   regsub {\[[0-9]+\]$} [get_full_name $port] {} base
   if {[lsearch -exact $switch_ports $base] >= 0} {
     return $switch_budget
+  }
+  if {[lsearch -exact $flop_ports $base] >= 0} {
+    if {$direction eq "input"} {
+      return $flop_budget
+    }
+    return [expr {$clk_period - $flop_budget}]
   }
   return $unit_budget
 }
 
 set data_inputs [delete_from_list [all_inputs] [get_ports [list $clock_port $reset_port]]]
 foreach port $data_inputs {
-  set_input_delay -clock core_clk -max [port_budget $port] $port
+  set_input_delay -clock core_clk -max [port_budget $port input] $port
   set_input_delay -clock core_clk -min 0.3 $port
 }
 if {[llength $data_inputs] > 0} {
@@ -45,7 +67,7 @@ if {[llength $data_inputs] > 0} {
   group_path -name input -from $data_inputs
 }
 foreach port [all_outputs] {
-  set_output_delay -clock core_clk -max [port_budget $port] $port
+  set_output_delay -clock core_clk -max [port_budget $port output] $port
   set_output_delay -clock core_clk -min 0.0 $port
 }
 set_load 0.02 [all_outputs]
