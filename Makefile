@@ -127,14 +127,21 @@ synth:
 gates:
 	bash syn/gates.sh
 
-# Layout of one unit or a reduced-size top with the stock flow
+# Layout of one unit or a reduced-size top with the stock flow. PNR_STAGE=3_3_place_gp stops
+# after global placement and times the placed design with estimated wires.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p build/pnr
 	$(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) DMP_UTILIZATION=$(PNR_UTILIZATION) DMP_DENSITY=$(PNR_DENSITY) \
 	  $(PNR_STAGE)
-	@if [ "$(PNR_STAGE)" != finish ]; then echo "pnr: stopped after $(PNR_STAGE), no sign-off check"; exit 0; fi; \
+	@if [ "$(PNR_STAGE)" = 3_3_place_gp ]; then \
+	  $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) DMP_UTILIZATION=$(PNR_UTILIZATION) DMP_DENSITY=$(PNR_DENSITY) \
+	    RUN_SCRIPT=$(CURDIR)/syn/place_report.tcl run | grep '^place:\|^Group\|^---\|^[a-z_]* *-\?[0-9.]*$$'; \
+	  exit; \
+	fi; \
+	if [ "$(PNR_STAGE)" != finish ]; then echo "pnr: stopped after $(PNR_STAGE), no sign-off check"; exit 0; fi; \
 	$(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) DMP_UTILIZATION=$(PNR_UTILIZATION) DMP_DENSITY=$(PNR_DENSITY) \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl run | grep '^pnr:\|^Group\|^---\|^[a-z_]* *-\?[0-9.]*$$'
