@@ -48,6 +48,7 @@ module dmp_regs
   logic                      [   APB_DATA_W-1:0]               cmd_write_word;
   logic                                                        cmd_opcode_legal;
   logic                                                        access_error;
+  logic                                                        access_write;
   logic                                                        write_enable;
   logic                                                        cmd_start;
 
@@ -135,7 +136,8 @@ module dmp_regs
   end
 
   assign pslverr = pready && access_error;
-  assign write_enable = psel && penable && pwrite && !access_error;
+  assign access_write = psel && penable && pwrite;
+  assign write_enable = access_write && !access_error;
   assign cmd_start = write_enable && (access_select_q == SEL_CMD);
 
   // Control, interrupt and action registers
@@ -315,9 +317,12 @@ module dmp_regs
     end
   end
 
-  // Tap overrun counters, a clear wins over an increment
-  assign regs_units_count_clear = write_enable && (access_select_q == SEL_CTRL) && pwdata[0];
+  // Strobe CTRL and QUEUE_POP from the access alone. No access check can refuse these two
+  // registers, and leaving the checks out keeps init_regs_ready off the paths to the unit ports.
+  assign regs_units_count_clear = access_write && (access_select_q == SEL_CTRL) && pwdata[0];
+  assign regs_queue_pop = access_write && (access_select_q == SEL_QUEUE_POP);
 
+  // Tap overrun counters, a clear wins over an increment
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_overrun
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -329,9 +334,6 @@ module dmp_regs
       end
     end
   end
-
-  // Pop the head record in the access cycle
-  assign regs_queue_pop = write_enable && (access_select_q == SEL_QUEUE_POP);
 
   // Interrupt sources
   always_comb begin
