@@ -15,12 +15,21 @@ No test is known to fail.
 Targets and sign-off steps
 --------------------------
 
-* The full design is not laid out. It has about 106,000 cells and 22 SRAM
-  macros after ``make synth``, well past the 40,000 cells up to which the
-  layout flow is run whole, so ``make pnr`` takes one unit at a time
-  (``PNR_TOP``). The frame parser and the state stage are the units laid out
-  so far, and the other units are not laid out yet. The setup slack that ``make synth`` reports for the whole design is
-  measured without wires.
+* The full design is not laid out as a whole. It has about 106,000 cells and
+  22 SRAM macros after ``make synth``, well past the 40,000 cells up to which
+  the layout flow is run whole, so ``make pnr`` lays out one unit at a time
+  (``PNR_TOP``) and takes the whole design through global placement only
+  (``make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``).
+* The whole design misses setup after global placement, with -3.60 ns at the
+  slow corner from ``tod_ns`` through the sweeper deadline compare of
+  ``dmp_supervision`` and ``sup_rmw_flag_s5`` into the S5 decision of
+  ``dmp_state_rmw``, and -3.53 ns from ``tod_ns`` to the sweeper. The compare
+  uses ``tod_ns`` of the current cycle, which fits without wires but not
+  across the placed die, so the RTL of the sweeper must take the compare off
+  the port path. Paths from ``tap_tdata`` into the BER walker of two parsers
+  have up to -1.13 ns before timing repair. Every path between units meets
+  setup, the tightest with +0.19 ns (``dmp_supervision`` to
+  ``dmp_state_rmw``).
 * The state stage layout misses its setup target after two attempts. The best
   run (``make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45``)
   routes every net with no DRC violation and +0.02 ns of hold slack, but has
@@ -34,6 +43,25 @@ Targets and sign-off steps
   supervision update before it leaves the unit, which moves the decision
   timing and must go through the forwarding proof and the Murphi pipeline
   model again.
+* The slot scheduler layout misses sign-off after two attempts. Under an
+  even split of the boundaries its S0 multiplexer from the parser inputs to
+  the output cannot meet setup (-3.50 ns after clock tree synthesis). Under
+  the flop budget (Timing, Unit boundaries) setup is met (+0.002 ns after clock
+  tree synthesis), but the flow stopped in hold repair at its limit of 3,208
+  buffers with -0.066 ns left on the 2,512 inputs that ``pending_desc_q``
+  captures. The minimum input delay of the unit budget leaves out the clock
+  latency of the driving parser flops, so these hold paths do not exist in
+  the whole design. The parser holds its descriptor register for nine cycles
+  under the tap rule, longer than any slot wait, so the scheduler could
+  select the descriptor straight from the parser and drop the pending copy
+  with its 2,512 flops. That change needs the scheduler checker and the slot
+  proof to assume the held descriptor.
+* The match table and the event queue were not routed. At 20 percent
+  utilization and a placement density of 0.45 their first layouts had
+  +0.43 ns and +0.19 ns of setup slack after clock tree synthesis, but
+  global routing stopped on congestion, with 1,358 and 5,733 overflowed
+  routing cells. A second layout of the match table lets the global router
+  continue past congestion and leaves the judgement to the detailed router.
 * The state stage needs a core utilization of 20 percent and a placement
   density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
   six SRAM macros. At the default of 40 percent global routing stopped on

@@ -40,7 +40,7 @@ The constraints are in ``syn/constraint.sdc``, which both ``make synth`` and
      - 0.25 ns
      - Clock jitter and skew before the clock tree exists
    * - Input delay, maximum
-     - 3.75 ns
+     - 3.75 ns at a top port
      - 30 percent of the period for the switch logic that drives the port
    * - Input delay, minimum
      - 0.3 ns
@@ -49,7 +49,7 @@ The constraints are in ``syn/constraint.sdc``, which both ``make synth`` and
      - ``sg13g2_buf_4``
      -
    * - Output delay, maximum
-     - 3.75 ns
+     - 3.75 ns at a top port
      - 30 percent of the period for the receiving logic
    * - Output delay, minimum
      - 0 ns
@@ -66,10 +66,55 @@ removal checks (path group ``asynchronous``). The other path groups are
 ``input`` (from a data input), ``output`` (to an output), ``sram_read`` (from
 an SRAM macro) and ``core_clk`` (between flops).
 
+Unit boundaries
+~~~~~~~~~~~~~~~
+
+When you lay out one unit (``make pnr PNR_TOP=<unit>``), its ports that are
+not ports of ``dmp_top`` face other units. The period is then shared between
+the two ends of every boundary, and the share of the far end becomes the
+port's external delay. Because the two shares of one boundary add up to one
+period, a path that crosses units meets the period in the whole design when
+every unit meets its own budgets, even with logic on both sides. The clock
+uncertainty is charged on both sides, which leaves 0.25 ns in hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 17 17 36
+
+   * - Boundary
+     - Driving unit
+     - Receiving unit
+     - Ports
+   * - Driven straight from a flop
+     - 2.5 ns (20 percent)
+     - 10 ns (80 percent)
+     - ``init_units_*`` and the ``init_*_ready`` inputs,
+       ``parser_sched_*``, ``parser_regs_overrun``,
+       ``regs_sched_cmd_valid``, ``regs_sched_cmd``,
+       ``regs_verdict_action``, ``table_rmw_token_s3``,
+       ``verdict_regs_*_count``, ``queue_regs_level``,
+       ``queue_regs_drop``, ``queue_regs_drop_count``
+   * - Any other
+     - 6.25 ns (half)
+     - 6.25 ns (half)
+     - every other unit port that is not a top port
+
+A port in the first row is given an input delay of 2.5 ns in the receiving
+unit and an output delay of 10 ns in the driving unit. The driving layout
+therefore checks that the port really comes from a flop, because nothing but
+clock-to-output and wire fits in 2.25 ns. The flop row is needed by the slot
+scheduler, whose S0 token is a multiplexer from the parser descriptors and
+the host command to the match table. Under an even split such a feedthrough
+has no time at all, and registering the token would add a cycle to the
+verdict latency and to every table command. A port is added to the first row
+only when the RTL of its driver assigns it from a flop, and the layout of
+the driver then proves it.
+
 ``tod_ns`` is driven by the counter of the switch's IEEE 1588 clock in the
 same clock domain, so its real input delay is well below 3.75 ns. It is
-nevertheless held to the common budget, and it meets it, so the RTL does not
-register it at the port. For T and the record timestamps a registered copy
+nevertheless held to the common budget. It meets it in ``make synth``, but
+not after placement (see below), and the RTL does not register it at the
+port. For T and the record timestamps a registered copy
 would only be captured a cycle later. The sweeper compare and the head age of
 the QUEUE_AGE source, however, use ``tod_ns`` of the current cycle in logic.
 A registered copy would move their decisions a cycle later and break cycle
@@ -125,7 +170,7 @@ Results
 
 Measured by ``make synth`` on the full design at 80 MHz. The cell count and
 the areas are those of the timed netlist, after the buffer trees are rebuilt.
-The flow's netlist holds 203,601 cells, of which 112,060 are
+The flow's netlist holds 204,380 cells, of which 113,010 are
 ``sg13g2_buf_1`` cells inserted by abc.
 
 .. list-table::
@@ -135,9 +180,9 @@ The flow's netlist holds 203,601 cells, of which 112,060 are
    * - Quantity
      - Value
    * - Cells
-     - 105,765, of which 22 SRAM macros
+     - 106,323, of which 22 SRAM macros
    * - Logic area
-     - 2,044,087 um²
+     - 2,048,157 um²
    * - Macro area
      - 3,238,840 um²
 
@@ -151,13 +196,13 @@ The flow's netlist holds 203,601 cells, of which 112,060 are
      - Hold, slow
      - Hold, fast
    * - ``input``
-     - 2.65
-     - 4.29
-     - 0.37
+     - 2.67
+     - 4.35
+     - 0.36
      - 0.33
    * - ``output``
-     - 3.66
-     - 4.29
+     - 3.81
+     - 4.35
      - 0.29
      - 0.13
    * - ``sram_read``
@@ -171,8 +216,8 @@ The flow's netlist holds 203,601 cells, of which 112,060 are
      - 1.01
      - 0.42
    * - ``core_clk``
-     - 4.16
-     - 8.87
+     - 4.57
+     - 9.04
      - -0.59
      - -0.22
 
@@ -188,30 +233,254 @@ listed below.
      - Logic
      - Slack (ns)
    * - ``input``
-     - ``tod_ns`` to ``u_regs.u_irq.age_high_q``
-     - Head age subtract of the QUEUE_AGE interrupt source
-     - 2.65
-   * - ``input``
-     - ``tod_ns`` to ``u_state_rmw.state_next_s6``
-     - Sweeper deadline compare, flag view ``sup_rmw_flag_s5``, S5 decision
-     - 3.42
+     - ``tap_tdata`` to ``g_parser[3].u_parser.u_walker.walker_parser_nds_com``
+     - BER walker
+     - 2.67
    * - ``output``
-     - ``pwdata`` to ``pslverr``
-     - APB write check
-     - 3.66
-   * - ``core_clk``
-     - Walker ``walker_parser_tal_ms`` to parser ``tal_low_q``
-     - TAL conversion from ms to ns by shift and add
-     - 4.16
+     - ``penable`` to ``prdata``
+     - APB read data gate
+     - 3.81
    * - ``sram_read``
      - Deadline macro to ``u_supervision.sweep_word_sw2``
      - Macro clock-to-output, no logic
      - 4.48
+   * - ``core_clk``
+     - Walker ``walker_parser_dst_mac`` to parser ``parser_sched_desc_p2``
+     - Bucket hashes of the key
+     - 4.57
 
 The negative hold slack of ``core_clk`` is at the data inputs of the SRAM
 macros, which need 0.85 ns of hold at the slow corner and 0.33 ns at the
 fast corner. It is driven straight from the S3 token register of the match
 table, and the hold buffers of the layout flow fix it.
+
+Unit layouts
+------------
+
+``make pnr PNR_TOP=<unit>`` takes one unit through the whole layout flow and
+then ``syn/pnr_report.tcl`` checks the routed result with parasitics
+extracted from it: every signal net has wires, the detailed router reports
+no DRC violation, and setup and hold slack are not negative at either
+corner. Units with SRAM macros are laid out at a core utilization of 20
+percent and a placement density of 0.45 (``PNR_UTILIZATION=20
+PNR_DENSITY=0.45``).
+
+The table gives the state of each unit. A first attempt was laid out under
+an even split of every boundary, before the flop row of the budget existed,
+and a second under the budgets above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Unit
+     - Attempt
+     - Result
+   * - ``dmp_frame_parser``
+     - earlier
+     - Met under the 30 percent budget of that time: every net routed, 0
+       DRC, +1.06 ns setup, +0.19 ns hold
+   * - ``dmp_slot_scheduler``
+     - 1
+     - Setup cannot be met. The S0 token is a multiplexer from the parser
+       inputs to the output, and the two halves of the period leave it
+       nothing (-1.76 ns at the slow corner after floorplan, -3.50 ns after
+       timing repair in clock tree synthesis)
+   * - ``dmp_slot_scheduler``
+     - 2
+     - Setup met after clock tree synthesis (+0.002 ns, estimated wires).
+       The flow stopped in hold repair at its limit of 3,208 buffers with
+       -0.066 ns left, on the 2,512 paths from ``parser_sched_desc_p2`` into
+       ``pending_desc_q``
+   * - ``dmp_regs``
+     - 1
+     - -1.70 ns setup after clock tree synthesis from ``init_regs_ready``
+       through the access checks to ``regs_units_count_clear`` and
+       ``regs_queue_pop``, fixed in the RTL for the second attempt
+   * - ``dmp_match_table``
+     - 1
+     - +0.43 ns setup after clock tree synthesis, but global routing stopped
+       on congestion (1,358 overflowed routing cells)
+   * - ``dmp_event_queue``
+     - 1
+     - +0.19 ns setup after clock tree synthesis, but global routing stopped
+       on congestion (5,733 overflowed routing cells)
+   * - ``dmp_verdict``
+     - 1
+     - +2.05 ns setup after clock tree synthesis
+
+The hold paths of the scheduler are an artefact of the unit budget. Its
+minimum input delay of 0.3 ns does not include the clock latency of the
+parser flops that drive the port, while the capturing flops of the unit get
+their latency from the clock tree, so every input that feeds a flop directly
+needs a hold buffer. In the whole design both flops hang on the same tree.
+
+Whole design after placement
+----------------------------
+
+The whole design is too large to route in the layout flow, but it can be
+placed. Placement puts every boundary in its real distance and checks the
+budgets above against real paths, with logic on both sides. You run it with
+``make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``. The target takes
+``dmp_top`` through synthesis, floorplan, macro placement and timing-driven
+global placement, then ``syn/place_report.tcl`` times the placed design with
+parasitics estimated from the placement. Note that the flow has not yet run
+its timing repair at this stage (``repair_timing`` follows in the resizing
+step), so gate sizes are those of synthesis and the figures are pessimistic.
+There is no clock tree, so hold is not checked.
+
+The report gives the worst setup slack of each path group at both corners.
+It then sorts every flop and SRAM macro into its unit instance by the first
+level of its flattened name, finds the worst path from each unit into every
+other unit at each corner, and lists the unit pairs by their worst slack. The
+target fails on any negative setup slack.
+
+The run took about 50 minutes with two threads, 23 minutes of it in global
+placement, and needed 2.0 GB. It was measured on the RTL before the
+``dmp_regs`` change listed under Fixes, which touches no path in the tables
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Quantity
+     - Value
+   * - Die, core utilization
+     - 14.68 mm² floorplan, 36 percent used by cells and macros
+   * - Placed standard cells
+     - 2.20 mm² (5 percent added by timing-driven placement)
+   * - Flops and SRAM macros sorted into units
+     - 20,189 in 18 unit instances
+
+.. list-table:: Worst setup slack in ns after global placement
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Group
+     - Slow
+     - Fast
+   * - ``input``
+     - -3.60
+     - 2.95
+   * - ``output``
+     - 1.14
+     - 3.23
+   * - ``sram_read``
+     - 1.99
+     - 8.08
+   * - ``asynchronous``
+     - 2.57
+     - 8.02
+   * - ``core_clk``
+     - 0.19
+     - 6.90
+
+Every path between units meets setup at both corners. The 84 unit pairs
+that have a path range from 0.19 ns to 11.3 ns at the slow corner. The
+tightest are listed below.
+
+.. list-table:: Tightest paths between units, setup slack in ns
+   :header-rows: 1
+   :widths: 18 18 10 10 44
+
+   * - From
+     - To
+     - Slow
+     - Fast
+     - Worst path at the slow corner
+   * - ``u_supervision``
+     - ``u_state_rmw``
+     - 0.19
+     - 7.05
+     - ``sweep_word_sw2`` to ``state_next_s6`` through ``sup_rmw_flag_s5``
+   * - ``u_state_rmw``
+     - ``u_supervision``
+     - 0.83
+     - 7.37
+     - ``forward_match_s5`` to ``update_s6`` through ``rmw_sup_update_s5``
+   * - ``u_event_queue``
+     - ``u_regs``
+     - 1.43
+     - 7.82
+     - ``head_slot`` to the head age of ``u_irq``
+   * - ``u_slot_scheduler``
+     - ``u_match_table``
+     - 1.45
+     - 7.78
+     - ``slot_q`` to the address of a way SRAM
+   * - ``u_supervision``
+     - ``u_event_queue``
+     - 1.52
+     - 7.67
+     - ``update_valid_s6`` to ``queue_regs_drop_count``
+   * - ``u_state_rmw``
+     - ``u_verdict``
+     - 2.35
+     - 8.17
+     - ``rmw_verdict_result_valid_s9`` to ``verdict_regs_port_count``
+   * - ``u_init_ctrl``
+     - ``u_match_table``
+     - 2.42
+     - 8.09
+     - ``init_units_ready`` to the address of a way SRAM
+   * - ``u_reset_sync``
+     - ``u_supervision``
+     - 2.57
+     - 8.02
+     - Reset release to ``alarm_flag_q`` (recovery)
+   * - ``g_parser[6]``
+     - ``u_match_table``
+     - 3.30
+     - 8.43
+     - ``parser_sched_valid_p2`` to the address of a way SRAM
+   * - ``u_regs``
+     - ``u_match_table``
+     - 3.38
+     - 8.46
+     - ``regs_sched_cmd_valid`` to the address of a way SRAM
+
+Synthesis drops the instance path of four ``reason_q`` flops in each parser's
+walker, so the report lists them under ``(top)``. Their pairs with
+``g_parser[*]`` are paths inside one parser.
+
+The negative slack is in the ``input`` group at the slow corner, on paths
+from top ports and not between units:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 12 48
+
+   * - From
+     - To
+     - Slow
+     - Logic
+   * - ``tod_ns``
+     - ``u_state_rmw``
+     - -3.60
+     - Sweeper deadline compare in ``u_supervision``, ``sup_rmw_flag_s5``,
+       S5 decision into ``state_next_s6``
+   * - ``tod_ns``
+     - ``u_supervision``
+     - -3.53
+     - Sweeper deadline compare
+   * - ``tap_tdata``
+     - ``g_parser[2]``
+     - -1.13
+     - BER walker into ``walker_parser_simulation``
+   * - ``tap_tdata``
+     - ``g_parser[1]``
+     - -0.48
+     - BER walker
+
+``make synth`` timed the ``tod_ns`` path at +3.42 ns without wires. Placed,
+the compare, the flag and the S5 decision lie in two units and the 64-bit
+``tod_ns`` bus crosses the die, so the cycle that ``tod_ns`` is used in
+logic, as described under Constraints, no longer fits. It must be fixed in
+the RTL of the sweeper and the state stage. The ``tap_tdata`` paths run
+through unrepaired gates (a ``sg13g2_nor4_1`` drives 60 fF with a 1.56 ns
+slew), and the same paths meet timing in the parser's own layout, which
+repairs timing.
 
 Fixes
 -----
