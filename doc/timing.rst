@@ -265,7 +265,10 @@ corner. Units with SRAM macros are laid out at a core utilization of 20
 percent and a placement density of 0.45 (``PNR_UTILIZATION=20
 PNR_DENSITY=0.45``).
 
-The table gives the state of each unit. A first attempt was laid out under
+The table gives the state of each unit, with slack over both corners and
+extracted parasitics where the unit was routed. The command is
+``make pnr PNR_TOP=<unit>``, with the two options above for the match table
+and the event queue. A first attempt was laid out under
 an even split of every boundary, before the flop row of the budget existed,
 and a second under the budgets above.
 
@@ -280,6 +283,10 @@ and a second under the budgets above.
      - earlier
      - Met under the 30 percent budget of that time: every net routed, 0
        DRC, +1.06 ns setup, +0.19 ns hold
+   * - ``dmp_frame_parser``
+     - 2
+     - Met: 5,530 cells, every net routed, 0 DRC, +1.13 ns setup (the
+       ``parser_sched_*`` outputs at the slow corner), +0.19 ns hold
    * - ``dmp_slot_scheduler``
      - 1
      - Setup cannot be met. The S0 token is a multiplexer from the parser
@@ -297,6 +304,10 @@ and a second under the budgets above.
      - -1.70 ns setup after clock tree synthesis from ``init_regs_ready``
        through the access checks to ``regs_units_count_clear`` and
        ``regs_queue_pop``, fixed in the RTL for the second attempt
+   * - ``dmp_regs``
+     - 2
+     - Met: 5,552 cells, every net routed, 0 DRC, +0.15 ns setup (``pwrite``
+       to ``regs_units_count_clear`` at the slow corner), +0.19 ns hold
    * - ``dmp_match_table``
      - 1
      - +0.43 ns setup after clock tree synthesis, but global routing stopped
@@ -506,5 +517,16 @@ Fixes
      - The head age is subtracted as two 32-bit halves, and the borrow of the
        low half is applied in the limit compare. The QUEUE_AGE source is
        unchanged, and the input slack rose from 1.84 ns to 2.65 ns.
+   * - ``rtl/dmp_regs.sv``
+     - ``regs_units_count_clear`` and ``regs_queue_pop`` are decoded from
+       ``psel``, ``penable``, ``pwrite`` and the registered select alone.
+       No access check can refuse a write to CTRL or QUEUE_POP, so the
+       strobes are unchanged, but ``init_regs_ready`` and the command checks
+       left their path. The unit layout went from -1.70 ns to +0.15 ns.
+   * - ``syn/constraint.sdc``
+     - Boundaries driven straight from a flop give the driving unit 20
+       percent of the period, which lets the slot scheduler pass its S0
+       multiplexer through in one cycle.
 
-No setup path fails, so no path remains open after the two attempts.
+``make synth`` meets setup. After placement the ``tod_ns`` paths into the
+sweeper and the state stage remain open (see Whole design after placement).
