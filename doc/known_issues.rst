@@ -60,8 +60,11 @@ Targets and sign-off steps
   utilization and a placement density of 0.45 their first layouts had
   +0.43 ns and +0.19 ns of setup slack after clock tree synthesis, but
   global routing stopped on congestion, with 1,358 and 5,733 overflowed
-  routing cells. A second layout of the match table lets the global router
-  continue past congestion and leaves the judgement to the detailed router.
+  routing cells. A second layout of the match table under the new budgets,
+  with the global router allowed past congestion (``-allow_congestion`` in
+  ``GLOBAL_ROUTE_ARGS``) so that the detailed router judges the routing, met
+  setup after clock tree synthesis (0.00 ns, estimated wires) and has not
+  been routed to the end. The event queue has had one layout only.
 * The state stage needs a core utilization of 20 percent and a placement
   density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
   six SRAM macros. At the default of 40 percent global routing stopped on

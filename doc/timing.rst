@@ -312,6 +312,12 @@ and a second under the budgets above.
      - 1
      - +0.43 ns setup after clock tree synthesis, but global routing stopped
        on congestion (1,358 overflowed routing cells)
+   * - ``dmp_match_table``
+     - 2
+     - Setup met after clock tree synthesis (0.00 ns, estimated wires),
+       tightest from the command bucket in ``sched_table_token_s0`` to a
+       way SRAM address. Global routing was allowed past congestion
+       and the routed result is not judged yet
    * - ``dmp_event_queue``
      - 1
      - +0.19 ns setup after clock tree synthesis, but global routing stopped
