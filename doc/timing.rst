@@ -324,7 +324,11 @@ and a second under the budgets above.
        on congestion (5,733 overflowed routing cells)
    * - ``dmp_verdict``
      - 1
-     - +2.05 ns setup after clock tree synthesis
+     - Met: every net routed, 0 DRC, +1.84 ns setup, +0.19 ns hold. The
+       routed result, timed again in OpenROAD with its extracted parasitics
+       against the budgets above, has +0.75 ns setup (the
+       ``verdict_regs_port_count`` outputs at the slow corner, which now
+       have 20 percent of the period) and +0.19 ns hold
 
 The hold paths of the scheduler are an artefact of the unit budget. Its
 minimum input delay of 0.3 ns does not include the clock latency of the
