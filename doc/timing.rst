@@ -322,6 +322,12 @@ and a second under the budgets above.
      - 1
      - +0.19 ns setup after clock tree synthesis, but global routing stopped
        on congestion (5,733 overflowed routing cells)
+   * - ``dmp_supervision``
+     - 1
+     - Not met, laid out for information before the state-stage boundary
+       change: every net routed, 0 DRC, but -0.93 ns setup from ``tod_ns``
+       through the sweeper compare to ``sup_rmw_flag_s5`` and -0.007 ns
+       hold at a deadline SRAM input, both at the slow corner
    * - ``dmp_verdict``
      - 1
      - Met: every net routed, 0 DRC, +1.84 ns setup, +0.19 ns hold. The
