@@ -267,10 +267,10 @@ PNR_DENSITY=0.45``).
 
 The table gives the state of each unit, with slack over both corners and
 extracted parasitics where the unit was routed. The command is
-``make pnr PNR_TOP=<unit>``, with the two options above for the match table
-and the event queue. A first attempt was laid out under
-an even split of every boundary, before the flop row of the budget existed,
-and a second under the budgets above.
+``make pnr PNR_TOP=<unit>``, with the two options above for the match table,
+the event queue and supervision. A first attempt was laid out under an even
+split of every boundary, before the flop row of the budget existed, and a
+second under the budgets above.
 
 .. list-table::
    :header-rows: 1
