@@ -24,12 +24,47 @@ Failing tests
 Targets and sign-off steps
 --------------------------
 
-* The full design is not laid out. It has about 106,000 cells and 22 SRAM
-  macros after ``make synth``, well past the 40,000 cells up to which the
-  layout flow is run whole, so ``make pnr`` takes one unit at a time
-  (``PNR_TOP``). The frame parser and the state stage are the units laid out
-  so far, and the other units are not laid out yet. The setup slack that ``make synth`` reports for the whole design is
-  measured without wires.
+* The full design is not laid out as a whole. It has about 106,000 cells and
+  22 SRAM macros after ``make synth``, well past the 40,000 cells up to which
+  the layout flow is run whole, so ``make pnr`` lays out one unit at a time
+  (``PNR_TOP``) and takes the whole design through global placement only
+  (``make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``).
+* The whole design misses setup after global placement, with -3.60 ns at the
+  slow corner from ``tod_ns`` through the sweeper deadline compare of
+  ``dmp_supervision`` and ``sup_rmw_flag_s5`` into the S5 decision of
+  ``dmp_state_rmw``, and -3.53 ns from ``tod_ns`` to the sweeper. The compare
+  uses ``tod_ns`` of the current cycle, which fits without wires but not
+  across the placed die, so the RTL of the sweeper must take the compare off
+  the port path. Paths from ``tap_tdata`` into the BER walker of two parsers
+  have up to -1.13 ns before timing repair. Every path between units meets
+  setup, the tightest with +0.19 ns (``dmp_supervision`` to
+  ``dmp_state_rmw``).
+* The slot scheduler layout misses sign-off after two attempts. Under an
+  even split of the boundaries its S0 multiplexer from the parser inputs to
+  the output cannot meet setup (-3.50 ns after clock tree synthesis). Under
+  the flop budget (Timing, Unit boundaries) setup is met (+0.002 ns after clock
+  tree synthesis), but the flow stopped in hold repair at its limit of 3,208
+  buffers with -0.066 ns left on the 2,512 inputs that ``pending_desc_q``
+  captures. The minimum input delay of the unit budget leaves out the clock
+  latency of the driving parser flops, so these hold paths do not exist in
+  the whole design. The parser holds its descriptor register for nine cycles
+  under the tap rule, longer than any slot wait, so the scheduler could
+  select the descriptor straight from the parser and drop the pending copy
+  with its 2,512 flops. That change needs the scheduler checker and the slot
+  proof to assume the held descriptor.
+* The match table and the event queue were not routed. At 20 percent
+  utilization and a placement density of 0.45 their first layouts had
+  +0.43 ns and +0.19 ns of setup slack after clock tree synthesis, but
+  global routing stopped on congestion, with 1,358 and 5,733 overflowed
+  routing cells. A second layout of the match table under the new budgets,
+  with the global router allowed past congestion (``-allow_congestion`` in
+  ``GLOBAL_ROUTE_ARGS``) so that the detailed router judges the routing, met
+  setup after clock tree synthesis (0.00 ns, estimated wires) and has not
+  been routed to the end. The event queue has had one layout only.
+* The state stage needs a core utilization of 20 percent and a placement
+  density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
+  six SRAM macros. At the default of 40 percent global routing stopped on
+  congestion.
 * ``make synth`` reports negative hold slack before clock tree synthesis at
   SRAM data inputs. The layout flow repairs hold, and the unit layouts end
   with positive hold slack at both corners.
