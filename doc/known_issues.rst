@@ -10,16 +10,7 @@ failing the regression.
 Failing tests
 -------------
 
-* ``corner/corner_publishers``: seed 2 fails its own scenario check, while the
-  block agrees with the model on all 465 verdicts and 22 records. The state
-  stage now decides at S6, which moves when host commands complete and when
-  records reach the queue, so the test's publishers start 100 cycles later
-  and its random draws fall differently. In the new draw the restarting publisher (subscription
-  306) makes no state change before its restart at 161.7 ms, so its restarted
-  frames carry stNum 1 like the stored state. They are STALE only until its
-  next event (stNum 2), which is a NEW_EVENT at 181.8 ms, and the stream never
-  lapses. The test expects at least two INITIAL verdicts and a lapse for that
-  publisher, which its stimulus does not ensure. Seed 1 passes.
+No test is known to fail.
 
 Targets and sign-off steps
 --------------------------
@@ -97,3 +88,26 @@ Weaknesses
   without a bound outside the make target only.
 * The corner testbench top (``dv/tests/corner/tb_corner.sv``) repeats the
   clock, reset and instance code of ``dv/tb/tb_top.sv``.
+
+HSR/PRP engine
+--------------
+
+* The HSR/PRP engine is synthesized and timed (``make synth
+  SYNTH_TOP=dmp_hsr_top``) but not laid out.
+* Each host table read takes the maintenance slot of one period from the
+  sweeper. A host that reads the table without pause for seconds can let the
+  age of an expired entry that the sweeper has not visited wrap around, and
+  the entry then matches again. The interface specification states the limit.
+  Letting a host read take a slot only after a sweep would bound it at the
+  cost of a second period of wait.
+* The sweeper counts at most one leaving entry for each LAN on a visit, so
+  other expired entries seen on one LAN only stay in the bucket, never
+  matching, until a later visit (at most five visits, 770 us). Their
+  ``CntUniqueA`` and ``CntUniqueB`` counts come that much later.
+* The Murphi models set no ``seen`` flag from a head token that does not
+  forward, where the specification sets it. ``seen`` feeds only the
+  counters and the live-eviction rule. The pipeline model takes errored
+  frames and runts on port A only, and the message model has one remote and
+  one own key, to stay within five minutes.
+* The age stamp roll-over (16 bits of 4,096 cycles, about 3.4 s) is not
+  simulated.

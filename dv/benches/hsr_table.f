@@ -1,5 +1,8 @@
 // Duplicate table unit bench
 --top-module dmp_hsr_table_tb
+// The tests are tasks of the bench module, which Verilator inlines into one
+// large initial block, so that block is compiled without optimization
+-CFLAGS -O0
 +incdir+dv/hsr/unit/table
 rtl/hsr/dmp_hsr_pkg.sv
 rtl/ram/dmp_ram_1p.sv

@@ -9,6 +9,9 @@ supervision deadlines, and reports lapses and recoveries through a
 timestamped event queue. The block is written in SystemVerilog for IHP SG13G2
 with one core clock of 80 MHz.
 
+The repository also holds a companion block that is used alone, the HSR/PRP
+engine `dmp_hsr_top`, described in its own section below.
+
 ```
  tap[0..7] ─► dmp_frame_parser x8 ─► dmp_slot_scheduler ─► dmp_match_table ─► dmp_state_rmw ─► dmp_verdict ─► verdict[0..7]
   tod_ns ────────┘                        ▲  host command in slot 8                  │ refresh, reset
@@ -41,26 +44,27 @@ with one core clock of 80 MHz.
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL, file lists `rtl/dmp.f` and `rtl/dmp_sram_macros.f` |
-| `dv/` | Reference model, testbenches, checkers, formal and Murphi models, mutants |
-| `doc/` | Interface specification, microarchitecture, verification, design review |
+| `rtl/hsr/` | HSR/PRP engine RTL, file list `rtl/hsr/dmp_hsr.f` |
+| `dv/` | Reference models, testbenches, checkers, formal and Murphi models, mutants (`dv/hsr/` for the HSR/PRP engine) |
+| `doc/` | Interface specification, microarchitecture, verification, design review (`doc/hsr/` for the HSR/PRP engine) |
 | `syn/` | Synthesis, timing and layout scripts and constraints |
-| `sw/` | C register header and its check |
+| `sw/` | C register headers `dmp_regs.h` and `dmp_hsr_regs.h` with their checks |
 
 ## Use
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both RAM builds, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on both tops and both RAM builds, Verible format check |
 | `make test` | Unit and top-level regression, ends with `N passed, N failed` |
-| `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys elaboration of both tops, fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | Planted one-line faults of the enabled units against their tests |
 | `make formal` | SymbiYosys proofs |
 | `make model` | Murphi models (needs the Debian package `rumur`) |
-| `make synth` | Yosys synthesis and OpenSTA timing at 80 MHz, slow and fast corners |
-| `make pnr` | OpenROAD flow for one unit (`PNR_TOP`) |
+| `make synth` | Yosys synthesis and OpenSTA timing at 80 MHz, slow and fast corners (`SYNTH_TOP=dmp_hsr_top` for the HSR/PRP engine) |
+| `make pnr` | OpenROAD flow for one unit (`PNR_TOP`), or `dmp_top` through global placement (`PNR_STAGE=3_3_place_gp`) |
 | `make gates` | The synthesized netlist leaves reset from X in Icarus and passes `top_smoke` in Verilator |
 
-`bash .ci/run` installs what it needs and runs lint, elab, test and mutants.
+`bash .ci/run` installs what it needs and runs lint, elab, test, mutants, coverage and formal.
 
 ## Measured results
 
