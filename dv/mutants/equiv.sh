@@ -30,7 +30,11 @@ open(sys.argv[2], "w").write("\n".join(lines))
 PY
 
 # Read every RTL file, with the mutated file in the gate design
-sources=$(grep -E '\.s?v$' rtl/dmp.f | tr '\n' ' ')
+list=rtl/dmp.f
+case $file in
+  rtl/hsr/*) list=rtl/hsr/dmp_hsr.f ;;
+esac
+sources=$(grep -E '\.s?v$' "$list" | tr '\n' ' ')
 gate_sources=${sources/$file/$work/gate.sv}
 cat > "$work/$id.eqy" <<CFG
 [gold]

@@ -20,7 +20,9 @@ fi
 # Select the rows of the enabled units
 rows=$(awk -F'\t' -v units="$units" \
   '!/^#/ && $1 != "id" && NF >= 8 && index(units, " " $2 " ")' "$table")
-waivers=$(awk -F'\t' '!/^#/ && $1 != "id" && $9 != ""' "$table" | wc -l)
+# Each block's 30 rows allow two waivers
+waivers=$(awk -F'\t' '!/^#/ && $1 != "id" && $9 != "" { count[$2 ~ /^dmp_hsr_/]++ }
+  END { print (count[0] > count[1] ? count[0] : count[1]) + 0 }' "$table")
 if [ -z "$rows" ]; then
   echo "mutants: the table has no row for the enabled units:$units"
   exit 1
@@ -132,7 +134,7 @@ echo "mutants: $total run, $killed killed, $survived survived, $waived waived," 
   "$no_build did not build, $timed_out timed out, $gone lines gone"
 status=0
 if [ "$waivers" -gt 2 ]; then
-  echo "mutants: $waivers waivers in the table, at most 2 are allowed"
+  echo "mutants: $waivers waivers in one block's rows, at most 2 are allowed"
   status=1
 fi
 if [ $((survived + no_build + timed_out + gone)) -gt 0 ]; then
