@@ -111,3 +111,14 @@ HSR/PRP engine
   one own key, to stay within five minutes.
 * The age stamp roll-over (16 bits of 4,096 cycles, about 3.4 s) is not
   simulated.
+* The mutants of the HSR/PRP slot scheduler and register block (``m031`` to
+  ``m034``, ``m038``, ``m040``, ``m046``, ``m049``, ``m051``, ``m052``,
+  ``m054`` and ``m055``) are not run by ``make mutants``. Four of them
+  survive their tests and are equivalent: ``m040`` writes ``'0`` for
+  ``1'b0`` (proved by ``dv/mutants/equiv.sh m040 dmp_hsr_regs``), ``m049``
+  sets ``head_ended_q`` at issue where the next capture clears it first,
+  ``m052`` changes a default that every field assignment below it
+  overrides, and ``m055`` sets ``frame_parity`` of maintenance tokens, which
+  the table never reads. The block's two waivers are taken by the parser's
+  ``m041`` and ``m057``, so these four stay unwaived and the two units stay
+  out of ``MUTANT_UNITS``. The other eight were killed in a run of all 30.
