@@ -20,16 +20,16 @@ Targets and sign-off steps
   the layout flow is run whole, so ``make pnr`` lays out one unit at a time
   (``PNR_TOP``) and takes the whole design through global placement only
   (``make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``).
-* The whole design misses setup after global placement, with -3.60 ns at the
-  slow corner from ``tod_ns`` through the sweeper deadline compare of
-  ``dmp_supervision`` and ``sup_rmw_flag_s5`` into the S5 decision of
-  ``dmp_state_rmw``, and -3.53 ns from ``tod_ns`` to the sweeper. The compare
-  uses ``tod_ns`` of the current cycle, which fits without wires but not
-  across the placed die, so the RTL of the sweeper must take the compare off
-  the port path. Paths from ``tap_tdata`` into the BER walker of two parsers
-  have up to -1.13 ns before timing repair. Every path between units meets
-  setup, the tightest with +0.19 ns (``dmp_supervision`` to
-  ``dmp_state_rmw``).
+* The whole design misses setup after global placement (``make pnr
+  PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``), with -0.98 ns at the slow corner
+  on three paths between units. All three run through the S0 multiplexer of
+  the slot scheduler into the address pins of a way SRAM of the match table
+  (from ``u_init_ctrl``, ``u_slot_scheduler`` and ``u_regs``). They had
+  +1.45 ns in an earlier placement with the macros elsewhere. The RTL fix,
+  an address register inside the match table or a shorter scheduler cone,
+  is not made. Paths from ``tap_tdata`` into the BER walkers have -1.05 ns
+  before timing repair and meet timing in the parser's own layout. The other
+  79 unit pairs meet setup, and the fast corner has +2.79 ns or more.
 * The slot scheduler layout misses sign-off after two attempts. Under an
   even split of the boundaries its S0 multiplexer from the parser inputs to
   the output cannot meet setup (-3.50 ns after clock tree synthesis). Under

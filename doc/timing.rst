@@ -168,10 +168,9 @@ hold buffers after clock tree synthesis (``HOLD_SLACK_MARGIN = 0.2``).
 Results
 -------
 
-Measured by ``make synth`` on the full design at 80 MHz. The cell count and
-the areas are those of the timed netlist, after the buffer trees are rebuilt.
-The flow's netlist holds 204,380 cells, of which 113,010 are
-``sg13g2_buf_1`` cells inserted by abc.
+Measured by ``make synth`` on the full design at 80 MHz, on the RTL with the
+registered state stage and supervision boundaries. The cell count and the
+areas are those of the timed netlist, after the buffer trees are rebuilt.
 
 .. list-table::
    :header-rows: 1
@@ -180,9 +179,9 @@ The flow's netlist holds 204,380 cells, of which 113,010 are
    * - Quantity
      - Value
    * - Cells
-     - 106,323, of which 22 SRAM macros
+     - 106,990, of which 22 SRAM macros
    * - Logic area
-     - 2,048,157 um²
+     - 2,080,405 um²
    * - Macro area
      - 3,238,840 um²
 
@@ -196,28 +195,28 @@ The flow's netlist holds 204,380 cells, of which 113,010 are
      - Hold, slow
      - Hold, fast
    * - ``input``
-     - 2.67
+     - 2.43
      - 4.35
-     - 0.36
+     - 0.37
      - 0.33
    * - ``output``
-     - 3.81
+     - 3.79
      - 4.35
      - 0.29
      - 0.13
    * - ``sram_read``
-     - 4.48
-     - 9.39
+     - 4.50
+     - 9.40
      - 6.38
      - 2.36
    * - ``asynchronous``
-     - 11.00
-     - 11.72
-     - 1.01
+     - 11.01
+     - 11.73
+     - 1.00
      - 0.42
    * - ``core_clk``
-     - 4.57
-     - 9.04
+     - 4.56
+     - 9.03
      - -0.59
      - -0.22
 
@@ -233,21 +232,21 @@ listed below.
      - Logic
      - Slack (ns)
    * - ``input``
-     - ``tap_tdata`` to ``g_parser[3].u_parser.u_walker.walker_parser_nds_com``
-     - BER walker
-     - 2.67
+     - ``tod_ns`` to ``u_regs.u_irq.age_low_q``
+     - Head age subtract of the QUEUE_AGE interrupt source
+     - 2.43
    * - ``output``
      - ``penable`` to ``prdata``
      - APB read data gate
-     - 3.81
+     - 3.79
    * - ``sram_read``
      - Deadline macro to ``u_supervision.sweep_word_sw2``
      - Macro clock-to-output, no logic
-     - 4.48
+     - 4.50
    * - ``core_clk``
      - Walker ``walker_parser_dst_mac`` to parser ``parser_sched_desc_p2``
      - Bucket hashes of the key
-     - 4.57
+     - 4.56
 
 The negative hold slack of ``core_clk`` is at the data inputs of the SRAM
 macros, which need 0.85 ns of hold at the slow corner and 0.33 ns at the
@@ -362,10 +361,12 @@ level of its flattened name, finds the worst path from each unit into every
 other unit at each corner, and lists the unit pairs by their worst slack. The
 target fails on any negative setup slack.
 
-The run took about 50 minutes with two threads, 23 minutes of it in global
-placement, and needed 2.0 GB. It was measured on the RTL before the
-``dmp_regs`` change listed under Fixes, which touches no path in the tables
-below.
+The figures below are from the run on the RTL with the registered state
+stage and supervision boundaries (Microarchitecture, state stage). It took
+about 25 minutes of global placement with four threads and needed 2.1 GB.
+An earlier run on the RTL before that change had -3.60 ns from ``tod_ns``
+through the sweeper compare and ``sup_rmw_flag_s5`` into the S5 decision.
+Those paths are gone, because every input of supervision is now registered.
 
 .. list-table::
    :header-rows: 1
@@ -375,10 +376,8 @@ below.
      - Value
    * - Die, core utilization
      - 14.68 mm² floorplan, 36 percent used by cells and macros
-   * - Placed standard cells
-     - 2.20 mm² (5 percent added by timing-driven placement)
    * - Flops and SRAM macros sorted into units
-     - 20,189 in 18 unit instances
+     - 20,883 in 18 unit instances
 
 .. list-table:: Worst setup slack in ns after global placement
    :header-rows: 1
@@ -388,24 +387,25 @@ below.
      - Slow
      - Fast
    * - ``input``
-     - -3.60
-     - 2.95
+     - -1.05
+     - 2.79
    * - ``output``
-     - 1.14
-     - 3.23
+     - 0.90
+     - 2.79
    * - ``sram_read``
-     - 1.99
-     - 8.08
+     - 2.23
+     - 8.23
    * - ``asynchronous``
-     - 2.57
-     - 8.02
+     - 3.29
+     - 8.06
    * - ``core_clk``
-     - 0.19
-     - 6.90
+     - -0.98
+     - 6.78
 
-Every path between units meets setup at both corners. The 84 unit pairs
-that have a path range from 0.19 ns to 11.3 ns at the slow corner. The
-tightest are listed below.
+Of the 82 unit pairs that have a path, 79 meet setup at both corners. The
+three that fail at the slow corner all end at the address pins of a way SRAM
+of the match table, through the S0 multiplexer of the slot scheduler, which
+is passed through in one cycle:
 
 .. list-table:: Tightest paths between units, setup slack in ns
    :header-rows: 1
@@ -416,98 +416,52 @@ tightest are listed below.
      - Slow
      - Fast
      - Worst path at the slow corner
-   * - ``u_supervision``
-     - ``u_state_rmw``
-     - 0.19
-     - 7.05
-     - ``sweep_word_sw2`` to ``state_next_s6`` through ``sup_rmw_flag_s5``
-   * - ``u_state_rmw``
-     - ``u_supervision``
-     - 0.83
-     - 7.37
-     - ``forward_match_s5`` to ``update_s6`` through ``rmw_sup_update_s5``
-   * - ``u_event_queue``
-     - ``u_regs``
-     - 1.43
-     - 7.82
-     - ``head_slot`` to the head age of ``u_irq``
-   * - ``u_slot_scheduler``
-     - ``u_match_table``
-     - 1.45
-     - 7.78
-     - ``slot_q`` to the address of a way SRAM
-   * - ``u_supervision``
-     - ``u_event_queue``
-     - 1.52
-     - 7.67
-     - ``update_valid_s6`` to ``queue_regs_drop_count``
-   * - ``u_state_rmw``
-     - ``u_verdict``
-     - 2.35
-     - 8.17
-     - ``rmw_verdict_result_valid_s9`` to ``verdict_regs_port_count``
    * - ``u_init_ctrl``
      - ``u_match_table``
-     - 2.42
-     - 8.09
-     - ``init_units_ready`` to the address of a way SRAM
-   * - ``u_reset_sync``
-     - ``u_supervision``
-     - 2.57
-     - 8.02
-     - Reset release to ``alarm_flag_q`` (recovery)
-   * - ``g_parser[6]``
+     - -0.98
+     - 6.78
+     - ``init_units_ready`` through the slot multiplexer to a way SRAM address
+   * - ``u_slot_scheduler``
      - ``u_match_table``
-     - 3.30
-     - 8.43
-     - ``parser_sched_valid_p2`` to the address of a way SRAM
+     - -0.90
+     - 6.80
+     - ``slot_q`` to a way SRAM address
    * - ``u_regs``
      - ``u_match_table``
-     - 3.38
-     - 8.46
-     - ``regs_sched_cmd_valid`` to the address of a way SRAM
+     - -0.29
+     - 7.06
+     - ``regs_sched_cmd_valid`` to a way SRAM address
+   * - ``u_event_queue``
+     - ``u_regs``
+     - 1.42
+     - 7.57
+     - ``head_slot`` to the head age of ``u_irq``
+   * - ``u_state_rmw``
+     - ``u_verdict``
+     - 2.18
+     - 8.18
+     - ``rmw_verdict_result_valid_s9`` to ``verdict_regs_port_count``
+   * - ``u_supervision``
+     - ``u_event_queue``
+     - 2.50
+     - 8.00
+     - ``token_clear_s8`` to ``queue_regs_drop_count``
+   * - ``g_parser[0]``
+     - ``u_match_table``
+     - 3.10
+     - 8.28
+     - ``parser_sched_valid_p2`` to a way SRAM address
 
-Synthesis drops the instance path of four ``reason_q`` flops in each parser's
-walker, so the report lists them under ``(top)``. Their pairs with
-``g_parser[*]`` are paths inside one parser.
-
-The negative slack is in the ``input`` group at the slow corner, on paths
-from top ports and not between units:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 18 12 48
-
-   * - From
-     - To
-     - Slow
-     - Logic
-   * - ``tod_ns``
-     - ``u_state_rmw``
-     - -3.60
-     - Sweeper deadline compare in ``u_supervision``, ``sup_rmw_flag_s5``,
-       S5 decision into ``state_next_s6``
-   * - ``tod_ns``
-     - ``u_supervision``
-     - -3.53
-     - Sweeper deadline compare
-   * - ``tap_tdata``
-     - ``g_parser[2]``
-     - -1.13
-     - BER walker into ``walker_parser_simulation``
-   * - ``tap_tdata``
-     - ``g_parser[1]``
-     - -0.48
-     - BER walker
-
-``make synth`` timed the ``tod_ns`` path at +3.42 ns without wires. Placed,
-the compare, the flag and the S5 decision lie in two units and the 64-bit
-``tod_ns`` bus crosses the die, so the cycle that ``tod_ns`` is used in
-logic, as described under Constraints, no longer fits. It must be fixed in
-the RTL of the sweeper and the state stage. The ``tap_tdata`` paths run
-through unrepaired gates (a ``sg13g2_nor4_1`` drives 60 fF with a 1.56 ns
-slew), and the same paths meet timing in the parser's own layout, which
-repairs timing.
+The earlier run placed the way SRAMs elsewhere and had +1.45 ns on the
+scheduler path, so these paths depend on where the macros land. The RTL fix
+is to take the SRAM address from a register inside the match table, or to
+select the scheduler's descriptor straight from the parser's held register,
+which shortens the cone. Neither is made yet (see the known issues).
+Synthesis drops the instance path of the ``reason_q`` flops in each parser's
+walker, so the report lists them under ``(top)``, and those pairs are paths
+inside one parser. The negative ``input`` slack is on ``tap_tdata`` into the
+BER walkers, through gates that global placement has not yet repaired. The
+same paths meet timing in the parser's own layout, which repairs timing.
 
 Fixes
 -----
@@ -544,5 +498,5 @@ Fixes
        percent of the period, which lets the slot scheduler pass its S0
        multiplexer through in one cycle.
 
-``make synth`` meets setup. After placement the ``tod_ns`` paths into the
-sweeper and the state stage remain open (see Whole design after placement).
+``make synth`` meets setup. After placement three paths into the match
+table's SRAM addresses remain open (see Whole design after placement).

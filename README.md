@@ -75,28 +75,89 @@ customer's figures.
 | --- | --- | --- | --- |
 | Verdict latency L after tlast | 24 cycles or less, no variation | 21 cycles, variation 0, with all 8 ports at line rate with 64-octet frames and at the 9-cycle tap rule | `make test` (`top/top_line_rate`) |
 | Table command latency at the tap-rule limit | | 10 to 18 cycles | `make test` (`top/top_line_rate`) |
-| Alarm lateness after T + TAL, 1,024 subscriptions lapsing together | never early, at most 15 us late | never early (alarm_early=0), at most 13.45 us late over 1,024 alarms, no record dropped | `make test` (`corner/corner_storm`) |
-| Record timestamps against the model | equal to the cycle | 0 mismatches in 6,696 records, never decreasing | `make test` (`corner/corner_timestamps`) |
-| RTL line and branch coverage, cover points | 90%, every cover point | 99.2% of lines, 100% of branches, 286 of 286 cover points, no exclusion | `make coverage` |
-| Mutants | 30, every one killed or at most 2 waived | 28 killed, 2 waived as equivalent | `make mutants` |
-| Forwarding and slot determinism | proved | both proved without a bound (k-induction) | `make formal` |
-| Murphi message and pipeline models | no error | no error, 2.9 and 0.8 million states | `make model` |
-| Whole design at 80 MHz, before layout | no negative setup slack | +2.65 ns worst setup slack (slow corner), 105,765 cells, 22 SRAM macros, 2.04 mm² logic, 3.24 mm² macros | `make synth` |
-| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes | `make gates` |
-| Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 5,530 cells, +1.06 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
-| State stage layout at 80 MHz | routed, no DRC, no negative slack | 9,345 cells, +1.59 ns setup, +0.08 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
-| Supervision layout at 80 MHz | routed, no DRC, no negative slack | 6,815 cells, +3.34 ns setup, +0.02 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
+| Alarm lateness after T + TAL, 1,024 subscriptions lapsing together | never early, at most 15 us late | never early (alarm_early=0), at most 13.55 us late, no record dropped | `make test` (`corner/corner_storm`) |
+| Record timestamps against the model | equal to the cycle | 0 mismatches in 6,714 records, never decreasing | `make test` (`corner/corner_timestamps`) |
+| RTL line and branch coverage of both blocks, cover points | 90%, every cover point | 99.5% of lines, 100% of branches, 286 of 286 cover points, no exclusion | `make coverage` |
+| Mutants | 30, every one killed or at most 2 waived | 28 killed, 2 waived as equivalent (two rows whose lines the state-stage change removed were replaced by two new draws) | `make mutants` |
+| Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
+| Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
+| Whole design at 80 MHz, before layout | no negative setup slack | +2.43 ns worst setup slack (slow corner), 106,990 cells, 22 SRAM macros, 2.08 mm² logic, 3.24 mm² macros | `make synth` |
+| Whole design after global placement | no negative setup slack | not met: -0.98 ns on three paths into the match table's SRAM addresses, 79 of 82 unit pairs met | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp` |
+| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes (measured before the state-stage boundary change, not run since) | `make gates` |
+| Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 5,530 cells, +1.13 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
+| State stage layout at 80 MHz | routed, no DRC, no negative slack | 9,345 cells, +1.59 ns setup, +0.08 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
+| Supervision layout at 80 MHz | routed, no DRC, no negative slack | 6,815 cells, +3.34 ns setup, +0.02 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
+| Register block layout at 80 MHz | routed, no DRC, no negative slack | 5,552 cells, +0.15 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_regs` |
+| Verdict stage layout at 80 MHz | routed, no DRC, no negative slack | +1.84 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_verdict` |
+| Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | not met after two attempts: setup +0.002 ns after clock tree synthesis, hold repair stopped at its buffer limit with -0.066 ns | `make pnr PNR_TOP=dmp_slot_scheduler` |
+| Match table and event queue layouts at 80 MHz | routed, no DRC, no negative slack | not met: global routing stopped on congestion at 20 percent utilization | `make pnr PNR_TOP=dmp_match_table PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
 
-`make synth` times the netlist without wires. The whole design is past the
-size at which the layout flow is run whole, so `make pnr` lays out one unit
-at a time. `doc/known_issues.rst` lists what is not met or not run, and
-`doc/timing.rst` gives the timing details.
+Layout figures are with extracted parasitics at both corners. `make synth`
+times the netlist without wires. The whole design is past the size at which
+the layout flow is run whole, so `make pnr` lays out one unit at a time and
+takes the whole design through global placement only. Unit boundaries are
+budgeted so that the two ends of every path between units add up to one
+period (`doc/timing.rst`, Unit boundaries).
 
-The state stage and the supervision unit are laid out at 20 percent core
-utilization and a placement density of 0.45 (`PNR_UTILIZATION=20
-PNR_DENSITY=0.45`) to leave routing room around their SRAM macros. At the
-default of 40 percent, global routing of the state stage stopped on
-congestion.
+Release 1.0 is not marked. Its sign-off needs every unit routed with no DRC
+violation and no negative slack, and the whole design placed without negative
+setup slack. The slot scheduler, the match table and the event queue layouts
+and three paths between units after placement still miss, as
+`doc/known_issues.rst` lists with the best figure of each.
+
+The units with SRAM macros are laid out at 20 percent core utilization and a
+placement density of 0.45 (`PNR_UTILIZATION=20 PNR_DENSITY=0.45`) to leave
+routing room around the macros. At the default of 40 percent, global routing
+of the state stage stopped on congestion.
+
+## HSR/PRP engine
+
+The HSR/PRP engine (`dmp_hsr_top`) is a separate top that decides the
+forwarding of one HSR ring or PRP LAN pair, ports A and B, and of the
+interlink I behind them. It runs HSR or PRP of IEC 62439-3, one at a time,
+and gives every frame its verdicts at a fixed latency: a head verdict for
+cut-through forwarding on the ring as soon as the HSR SeqNr is in, and an
+end verdict after the last beat with the destinations, the tag or trailer
+edit, and the SeqNr and LSDU size of a tag or trailer to add. It uses only
+the project's RAM wrapper and reset synchronizer, so it builds alone from
+`rtl/hsr/dmp_hsr.f`. `doc/hsr/interface.rst` specifies its ports, verdicts,
+table rules, ordering, registers and reset.
+
+```
+ tap A ─► dmp_hsr_parser ─┐                                                     ┌─► head verdict A, B
+ tap B ─► dmp_hsr_parser ─┼─► dmp_hsr_scheduler ─► dmp_hsr_dup_table ─► dmp_hsr_verdict ─┤
+ tap I ─► dmp_hsr_parser ─┘         ▲ maintenance slot                               └─► end verdict A, B, I
+ APB4 ◄─► dmp_hsr_regs ─────────────┘ (sweeper, host table reads, flush) ◄── counters
+  irq ◄─────┘
+```
+
+- Three AXI4-Stream taps (A, B, I), 16 bits with tkeep, tlast and tuser, never
+  stalled, with an optional 802.1Q tag, the HSR tag and the PRP trailer with
+  or without the FCS on the tap.
+- A duplicate table of 1,024 buckets x 5 entries in six 1P_1024x64 SRAM
+  macros (1.58 mm²), with an exact compare of {SA, SeqNr}, insertion with
+  eviction, same-bucket forwarding in one decision stage, a sweeper and a
+  programmable forget time.
+- Cut-through forwarding on the ring, taken back when the frame ends with a
+  MAC error or a bad tag, and store-and-forward when cut-through is off.
+- Own frames from I tagged or trailed with the engine's sequence counter and
+  removed when they come back around the ring.
+- APB4 registers for the mode, the options, the IEC 62439-3 LRE counters,
+  table reads and flush, and a level interrupt, with a C register header in
+  `sw/dmp_hsr_regs.h`.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Head and end verdict latency L_H and L_E | 24 cycles or less, no variation | 20 and 20 cycles, variation 0, all three taps at line rate with 64-octet frames | `make test` (`hsr_top/hsr_top_line_rate`) |
+| Duplicates passed at line rate, copies up to 100 us apart | fewer than 1 in 10,000 over at least 200,000 frames | 0 of 50,178 second copies over 201,090 frames on three taps, copies up to 98 us apart | `make test` (`hsr_corner/hsr_corner_duplicate_target`) |
+| Own frames removed when their ring copies return within 100 us | all | 33,734 of 33,734 | `make test` (`hsr_corner/hsr_corner_duplicate_target`) |
+| Verdicts, table contents and counters against the reference model | equal | equal in every top and corner test, and 0 differences against tshark's HSR and PRP dissectors | `make test` (`hsr_top/*`, `hsr_corner/*`) |
+| Mutants | 30, every one killed or at most 2 waived | parser, table and verdict units (18 rows, in CI): 16 killed, 2 waived as equivalent. Scheduler and register block (12 rows, not in CI): 8 killed, 4 survive as equivalent, which the two waivers cannot cover | `make mutants` |
+| Same-bucket forwarding and slot determinism | proved | forwarding proved by k-induction at depth 12 with 4 buckets, slot determinism by k-induction at depth 24 | `make formal` |
+| Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 6.5 and 3.1 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
+| Whole engine at 80 MHz, before layout | no negative setup slack | +3.39 ns worst setup slack (slow corner), 27,657 cells, 6 SRAM macros, 0.51 mm² logic, 1.58 mm² macros | `make synth SYNTH_TOP=dmp_hsr_top` |
+
+The engine is synthesized and timed but not laid out.
 
 `make synth` and `make pnr` need OpenROAD-flow-scripts (`FLOW_HOME`) and the
 IHP SG13G2 PDK (`PDK_ROOT`). `make synth` runs the flow's own synthesis step
