@@ -77,7 +77,7 @@ customer's figures.
 | Table command latency at the tap-rule limit | | 10 to 18 cycles | `make test` (`top/top_line_rate`) |
 | Alarm lateness after T + TAL, 1,024 subscriptions lapsing together | never early, at most 15 us late | never early (alarm_early=0), at most 13.55 us late, no record dropped | `make test` (`corner/corner_storm`) |
 | Record timestamps against the model | equal to the cycle | 0 mismatches in 6,714 records, never decreasing | `make test` (`corner/corner_timestamps`) |
-| RTL line and branch coverage of both blocks, cover points | 90%, every cover point | 99.5% of lines, 100% of branches, 286 of 286 cover points, no exclusion | `make coverage` |
+| RTL line and branch coverage of both blocks, cover points | 90%, every cover point | 99.5% of lines, 100% of branches, 286 of 286 Durant-MAP cover points, no exclusion. The HSR/PRP cover points are counted by its model, and the tests that require them fail when one is missed | `make coverage` |
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 2 waived as equivalent (two rows whose lines the state-stage change removed were replaced by two new draws) | `make mutants` |
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
 | Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
