@@ -51,7 +51,9 @@ Targets and sign-off steps
   with the global router allowed past congestion (``-allow_congestion`` in
   ``GLOBAL_ROUTE_ARGS``) so that the detailed router judges the routing, met
   setup after clock tree synthesis (0.00 ns, estimated wires) and has not
-  been routed to the end. The event queue has had one layout only.
+  been routed to the end. A second layout of the event queue, with the same
+  global route option, had not finished global routing when this list was
+  last updated.
 * The state stage needs a core utilization of 20 percent and a placement
   density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
   six SRAM macros. At the default of 40 percent global routing stopped on
