@@ -1,0 +1,9 @@
+rtl/tc/dmp_tc_pkg.sv
+rtl/ram/dmp_ram_2p.sv
+rtl/dmp_reset_sync.sv
+rtl/tc/dmp_tc_step_detect.sv
+rtl/tc/dmp_tc_rx_stamp.sv
+rtl/tc/dmp_tc_corrector.sv
+rtl/tc/dmp_tc_capture_queue.sv
+rtl/tc/dmp_tc_regs.sv
+rtl/tc/dmp_tc_top.sv
