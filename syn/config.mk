@@ -11,8 +11,8 @@ export DESIGN_NAME = $(DMP_TOP)
 export DESIGN_NICKNAME = $(DMP_TOP)
 
 # Sources from the RTL file lists, with the RAM wrappers mapped to SRAM macros.
-# The HSR/PRP engine and its units take their own list.
-DMP_RTL_LIST = $(if $(filter dmp_hsr_%,$(DMP_TOP)),rtl/hsr/dmp_hsr.f,rtl/dmp.f)
+# The HSR/PRP and transparent-clock engines and their units take their own lists.
+DMP_RTL_LIST = $(if $(filter dmp_hsr_%,$(DMP_TOP)),rtl/hsr/dmp_hsr.f,$(if $(filter dmp_tc_%,$(DMP_TOP)),rtl/tc/dmp_tc.f,rtl/dmp.f))
 DMP_LIST_WORDS := $(shell cat $(DMP_ROOT)/$(DMP_RTL_LIST) $(DMP_ROOT)/rtl/dmp_sram_macros.f)
 export VERILOG_FILES = $(addprefix $(DMP_ROOT)/,$(filter %.sv %.v,$(DMP_LIST_WORDS)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(DMP_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(DMP_LIST_WORDS))))

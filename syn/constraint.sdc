@@ -28,6 +28,9 @@ set switch_ports {
   verdict_head_valid verdict_head_forward verdict_head_reason
   verdict_end_valid verdict_end_dest verdict_end_edit verdict_end_reason verdict_end_seq
   verdict_end_lsdu_size
+  rx_tvalid rx_tdata rx_tkeep rx_tlast rx_tuser rx_offset stamp_valid stamp
+  tx_in_tvalid tx_in_tdata tx_in_tkeep tx_in_tlast tx_in_tuser tx_in_sideband tx_in_tready
+  tx_out_tvalid tx_out_tdata tx_out_tkeep tx_out_tlast tx_out_tuser tx_out_tready tx_out_offset
   ready psel penable pwrite paddr pwdata pstrb pprot prdata pready pslverr irq
 }
 # Boundaries driven straight from a flop, named on both ends
