@@ -313,7 +313,6 @@ module dmp_hsr_regs
   end
 
   always_comb begin
-    regs_units_config                  = '0;
     regs_units_config.enable           = ctrl_q.enable;
     regs_units_config.mode             = ctrl_q.mode;
     regs_units_config.cut_through      = ctrl_q.cut_through;
