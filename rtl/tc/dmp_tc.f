@@ -5,5 +5,6 @@ rtl/tc/dmp_tc_step_detect.sv
 rtl/tc/dmp_tc_rx_stamp.sv
 rtl/tc/dmp_tc_corrector.sv
 rtl/tc/dmp_tc_capture_queue.sv
+rtl/tc/dmp_tc_regs_counters.sv
 rtl/tc/dmp_tc_regs.sv
 rtl/tc/dmp_tc_top.sv
