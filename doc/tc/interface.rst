@@ -492,9 +492,9 @@ source (k - r) mod 16 in cycle k. A record offered in cycle t enters the queue
 in the first cycle t' >= t in which the drain visits its source, so records
 enter in the order of t'. A record that meets a full queue is dropped, counts
 ``CAPTURE_DROP_COUNT`` and sets ``INT_STATUS.CAPTURE_DROP``. A source that is
-offered a second record before its first one has entered drops the second one
-the same way. A PTP event message has at least 30 beats, so this cannot happen
-with well-formed traffic.
+offered a second record before or in the cycle in which its first one enters
+drops the second one the same way. A PTP event message has at least 30
+beats, so this cannot happen with well-formed traffic.
 
 The host reads the oldest record from ``CAPTURE_WORD0`` to ``CAPTURE_WORD3``
 and removes it by writing ``COMMAND.CAPTURE_POP``. Any access after the pop
