@@ -499,7 +499,8 @@ beats, so this cannot happen with well-formed traffic.
 The host reads the oldest record from ``CAPTURE_WORD0`` to ``CAPTURE_WORD3``
 and removes it by writing ``COMMAND.CAPTURE_POP``. Any access after the pop
 reads the next record. A record that entered the queue in cycle t' is counted
-in ``CAPTURE_LEVEL`` and readable from cycle t' + 4. While the queue is empty,
+in ``CAPTURE_LEVEL`` and readable by every read whose access phase is in cycle
+t' + 4 or later, and by no earlier read. While the queue is empty,
 ``CAPTURE_WORD0`` to ``CAPTURE_WORD3`` read 0 and a pop does nothing.
 
 Registers
