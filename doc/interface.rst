@@ -2,7 +2,7 @@ Durant-MAP interface specification
 ==================================
 
 Durant-MAP watches the receive side of eight 1 Gb/s switch ports and gives
-every frame exactly one verdict, L = 21 core cycles after the frame's last
+every frame exactly one verdict, L = 22 core cycles after the frame's last
 beat. GOOSE frames are parsed down to the goosePdu fields, matched against
 1,024 subscriptions, classified against each subscription's stNum and sqNum
 state and mapped to an action. A sweeper watches every subscription's
@@ -65,7 +65,7 @@ Ports
    * - ``verdict_valid[p]``
      - out
      - 8 x 1
-     - One-cycle pulse, exactly 21 cycles after the frame's tlast beat
+     - One-cycle pulse, exactly 22 cycles after the frame's tlast beat
    * - ``verdict_action[p]``
      - out
      - 8 x 2
@@ -131,7 +131,7 @@ Frame timing
 
 The cycle in which a tap presents its tlast beat is t0. The frame's timestamp
 T is the value of ``tod_ns`` in cycle t0. The verdict of the frame is valid in
-cycle t0 + 21, for every frame, every port and every load. Every frame that
+cycle t0 + 22, for every frame, every port and every load. Every frame that
 was accepted gets exactly one verdict, including non-GOOSE, errored and
 malformed frames.
 
@@ -151,15 +151,16 @@ Slot order
 ~~~~~~~~~~
 
 Frames and host commands share one pipeline. Each one enters it as a token at
-cycle S0 and is processed atomically at cycle S5 = S0 + 5, in S0 order. A
-free-running slot counter runs with period 9 from the first cycle in which
-``ready`` is high (call it c_ready): slot(c) = (c - c_ready) mod 9. Slot p
-(0 to 7) belongs to port p, and slot 8 to the host.
+cycle S0 and is processed atomically at cycle S5 = S0 + 5, in S0 order. The
+S0 cycles are divided into slots of a period of 9, counted from the cycle
+after the first cycle in which ``ready`` is high (call it c_ready):
+slot(c) = (c - c_ready - 1) mod 9. Slot p (0 to 7) belongs to port p, and
+slot 8 to the host.
 
-* A frame of port p with tlast at t0 has S0 = the first cycle c >= t0 + 2
+* A frame of port p with tlast at t0 has S0 = the first cycle c >= t0 + 3
   with slot(c) = p.
 * A host command written in the APB access cycle a has S0 = the first cycle
-  c >= a + 1 with slot(c) = 8.
+  c >= a + 2 with slot(c) = 8.
 
 Two frames of one subscription on different ports are therefore processed in
 slot order, which can differ from their tlast order by up to 8 cycles.
@@ -982,7 +983,8 @@ every hash and stash entry, every state word, every deadline and every alarm
 flag, and ``ready`` rises in cycle r + 1,026, where r is the first cycle with
 ``rst_n`` high. Registers answer APB as soon as the core is out of
 reset, but table commands get ``pslverr`` until ``ready`` is high. The slot
-counter and the sweeper start in the cycle in which ``ready`` rises.
+counter and the sweeper start in the cycle in which ``ready`` rises, and the
+first slot reaches S0 one cycle later.
 
 A reset in mid-traffic discards every frame in flight (no verdict), every
 pending command and every queued record, and returns every register to its

@@ -22,7 +22,8 @@ package dmp_pkg;
   localparam int unsigned HOST_SLOT = 8;
   localparam int unsigned TAP_MIN_SPACING = 9;
   localparam int unsigned PARSE_CYCLES = 2;
-  localparam int unsigned VERDICT_LATENCY = 21;
+  localparam int unsigned SCHEDULE_CYCLES = 1;
+  localparam int unsigned VERDICT_LATENCY = 22;
   localparam int unsigned INIT_CYCLES = 1024;
 
   // Tap and time widths

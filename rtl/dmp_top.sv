@@ -67,6 +67,8 @@ module dmp_top
 
   // Shared pipeline
   dmp_token_t                                             sched_table_token_s0;
+  logic                                                   sched_table_init_active_s0;
+  logic              [            SUB_W-1:0]              sched_table_init_index_s0;
   dmp_match_token_t                                       table_rmw_token_s3;
   logic                                                   rmw_verdict_result_valid_s9;
   dmp_frame_result_t                                      rmw_verdict_result_s9;
@@ -131,25 +133,31 @@ module dmp_top
   end
 
   dmp_slot_scheduler u_slot_scheduler (
-      .clk                  (clk),
-      .rst_n                (core_rst_n),
-      .init_sched_ready     (init_units_ready),
-      .parser_sched_valid_p2(parser_sched_valid_p2),
-      .parser_sched_desc_p2 (parser_sched_desc_p2),
-      .regs_sched_cmd_valid (regs_sched_cmd_valid),
-      .regs_sched_cmd       (regs_sched_cmd),
-      .sched_regs_cmd_taken (sched_regs_cmd_taken),
-      .sched_table_token_s0 (sched_table_token_s0)
+      .clk                       (clk),
+      .rst_n                     (core_rst_n),
+      .init_units_active         (init_units_active),
+      .init_units_index          (init_units_index),
+      .init_sched_ready          (init_units_ready),
+      .parser_sched_valid_p2     (parser_sched_valid_p2),
+      .parser_sched_desc_p2      (parser_sched_desc_p2),
+      .regs_sched_cmd_valid      (regs_sched_cmd_valid),
+      .regs_sched_cmd            (regs_sched_cmd),
+      .sched_regs_cmd_taken      (sched_regs_cmd_taken),
+      .sched_table_token_s0      (sched_table_token_s0),
+      .sched_table_init_active_s0(sched_table_init_active_s0),
+      .sched_table_init_index_s0 (sched_table_init_index_s0)
   );
 
+  // The table clears its buckets from the registered pass, one cycle behind the other units,
+  // so that none of its SRAM pins is reached from another unit through logic.
   dmp_match_table #(
       .BUCKETS      (BUCKETS),
       .STASH_ENTRIES(STASH_ENTRIES)
   ) u_match_table (
       .clk                 (clk),
       .rst_n               (core_rst_n),
-      .init_units_active   (init_units_active),
-      .init_units_index    (init_units_index),
+      .init_units_active   (sched_table_init_active_s0),
+      .init_units_index    (sched_table_init_index_s0),
       .sched_table_token_s0(sched_table_token_s0),
       .table_rmw_token_s3  (table_rmw_token_s3)
   );

@@ -22,21 +22,25 @@ module dmp_frame_parser_checker
 );
 
   // Reference framing, acceptance and tap spacing
-  logic                    expect_in_frame_q;
-  logic                    expect_ready_q;
-  logic [       GAP_W-1:0] expect_gap_q;
-  logic                    expect_frame_ready;
-  logic                    expect_tlast;
-  logic                    expect_spacing_ok;
-  logic                    expect_accept;
-  logic                    expect_reject;
-  logic [PARSE_CYCLES-1:0] expect_accept_q;
-  logic [PARSE_CYCLES-1:0] expect_reject_q;
-  logic [       TOD_W-1:0] expect_timestamp_q [PARSE_CYCLES];
-  logic                    desc_fields_clear;
-  logic                    desc_reason_ok;
-  logic                    desc_hash_ok;
-  logic                    framing_matches;
+  logic                         expect_in_frame_q;
+  logic                         expect_ready_q;
+  logic      [       GAP_W-1:0] expect_gap_q;
+  logic                         expect_frame_ready;
+  logic                         expect_tlast;
+  logic                         expect_spacing_ok;
+  logic                         expect_accept;
+  logic                         expect_reject;
+  logic      [PARSE_CYCLES-1:0] expect_accept_q;
+  logic      [PARSE_CYCLES-1:0] expect_reject_q;
+  logic      [       TOD_W-1:0] expect_timestamp_q [PARSE_CYCLES];
+  logic      [       GAP_W-1:0] desc_age_q;
+  dmp_desc_t                    desc_last_q;
+  logic                         desc_held;
+  logic                         desc_spaced;
+  logic                         desc_fields_clear;
+  logic                         desc_reason_ok;
+  logic                         desc_hash_ok;
+  logic                         framing_matches;
 
   assign expect_frame_ready = expect_in_frame_q ? expect_ready_q : init_parser_ready;
   assign expect_tlast = tap_tvalid && tap_tlast && expect_frame_ready;
@@ -72,6 +76,26 @@ module dmp_frame_parser_checker
       expect_timestamp_q[stage] <= expect_timestamp_q[stage-1];
     end
   end
+
+  // Age of the descriptor register, saturating at the tap rule
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_age_q <= GAP_W'(TAP_MIN_SPACING);
+    end else if (parser_sched_valid_p2) begin
+      desc_age_q <= GAP_W'(1);
+    end else if (desc_age_q < GAP_W'(TAP_MIN_SPACING)) begin
+      desc_age_q <= desc_age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    desc_last_q <= parser_sched_desc_p2;
+  end
+
+  // The descriptor changes only with its valid pulse, at most once per tap-rule interval, so the
+  // scheduler can read it in any cycle up to the slot it waits for
+  assign desc_held = parser_sched_valid_p2 || parser_sched_desc_p2 == desc_last_q;
+  assign desc_spaced = !parser_sched_valid_p2 || desc_age_q == GAP_W'(TAP_MIN_SPACING);
 
   // Internal framing state against the reference
   assign framing_matches = in_frame_q == expect_in_frame_q
@@ -132,6 +156,10 @@ module dmp_frame_parser_checker
       assert (!parser_sched_valid_p2 || desc_reason_ok);
       assert (!parser_sched_valid_p2 || parser_sched_desc_p2.goose_ok || desc_fields_clear);
       assert (!(parser_sched_valid_p2 && parser_sched_desc_p2.goose_ok) || desc_hash_ok);
+      assert (desc_spaced);
+    end
+    if (formal_started_q) begin
+      assert (desc_held);
     end
   end
 
@@ -188,6 +216,13 @@ module dmp_frame_parser_checker
   hashes_of_key :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(parser_sched_valid_p2 && parser_sched_desc_p2.goose_ok) || desc_hash_ok);
+
+  // The descriptor holds until the next one, a tap-rule interval or more later
+  descriptor_held :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_held);
+
+  descriptor_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_spaced);
 
 `endif
 

@@ -5,6 +5,8 @@ module dmp_slot_properties
 (
     input logic                          clk,
     input logic                          rst_n,
+    input logic                          init_units_active,
+    input logic          [    SUB_W-1:0] init_units_index,
     input logic                          init_sched_ready,
     input logic          [NUM_PORTS-1:0] parser_sched_valid_p2,
     input dmp_desc_t     [NUM_PORTS-1:0] parser_sched_desc_p2,
@@ -17,6 +19,8 @@ module dmp_slot_properties
 
   logic                                      sched_regs_cmd_taken;
   dmp_token_t                                sched_table_token_s0;
+  logic                                      sched_table_init_active_s0;
+  logic          [    SUB_W-1:0]             sched_table_init_index_s0;
 
   // Reference state, synchronous so that it stays independent of the design
   logic                                      started_q = 1'b0;
@@ -25,30 +29,44 @@ module dmp_slot_properties
   logic                                      cmd_valid_q;
   logic                                      cmd_taken_q;
   dmp_host_cmd_t                             cmd_q;
+  dmp_desc_t     [NUM_PORTS-1:0]             desc_last_q;
+  logic                                      init_active_q;
+  logic          [    SUB_W-1:0]             init_index_q;
   logic          [   SLOT_W-1:0]             expect_slot_q;
   logic          [NUM_PORTS-1:0]             expect_pending_q;
   logic          [NUM_PORTS-1:0][SLOT_W-1:0] expect_age_q;
   dmp_desc_t     [NUM_PORTS-1:0]             expect_desc_q;
   logic          [   SLOT_W-1:0]             host_wait_q;
 
+  // Token expected at S0, one cycle after its slot
+  logic                                      expect_valid_q;
+  logic                                      expect_host_q;
+  logic          [   PORT_W-1:0]             expect_port_q;
+  logic          [   SLOT_W-1:0]             expect_wait_q;
+  dmp_desc_t                                 expect_token_desc_q;
+
   logic                                      active;
   logic          [NUM_PORTS-1:0][SLOT_W-1:0] slot_distance;
   logic          [NUM_PORTS-1:0]             expect_leave;
+  logic          [   PORT_W-1:0]             leave_port;
+  logic          [   SLOT_W-1:0]             leave_wait;
+  dmp_desc_t                                 leave_desc;
   logic                                      token_frame;
-  logic          [   PORT_W-1:0]             token_port;
-  logic                                      token_from_pending;
-  logic                                      token_from_parser;
 
   dmp_slot_scheduler u_slot_scheduler (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .init_sched_ready     (init_sched_ready),
-      .parser_sched_valid_p2(parser_sched_valid_p2),
-      .parser_sched_desc_p2 (parser_sched_desc_p2),
-      .regs_sched_cmd_valid (regs_sched_cmd_valid),
-      .regs_sched_cmd       (regs_sched_cmd),
-      .sched_regs_cmd_taken (sched_regs_cmd_taken),
-      .sched_table_token_s0 (sched_table_token_s0)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .init_units_active         (init_units_active),
+      .init_units_index          (init_units_index),
+      .init_sched_ready          (init_sched_ready),
+      .parser_sched_valid_p2     (parser_sched_valid_p2),
+      .parser_sched_desc_p2      (parser_sched_desc_p2),
+      .regs_sched_cmd_valid      (regs_sched_cmd_valid),
+      .regs_sched_cmd            (regs_sched_cmd),
+      .sched_regs_cmd_taken      (sched_regs_cmd_taken),
+      .sched_table_token_s0      (sched_table_token_s0),
+      .sched_table_init_active_s0(sched_table_init_active_s0),
+      .sched_table_init_index_s0 (sched_table_init_index_s0)
   );
 
   // Track the environment
@@ -58,14 +76,20 @@ module dmp_slot_properties
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready_q     <= 1'b0;
-      spacing_q   <= '1;
-      cmd_valid_q <= 1'b0;
-      cmd_taken_q <= 1'b0;
+      ready_q       <= 1'b0;
+      spacing_q     <= '1;
+      cmd_valid_q   <= 1'b0;
+      cmd_taken_q   <= 1'b0;
+      init_active_q <= 1'b1;
+      init_index_q  <= '0;
     end else begin
-      ready_q     <= init_sched_ready;
-      cmd_valid_q <= regs_sched_cmd_valid;
-      cmd_taken_q <= sched_regs_cmd_taken;
+      ready_q       <= init_sched_ready;
+      cmd_valid_q   <= regs_sched_cmd_valid;
+      cmd_taken_q   <= sched_regs_cmd_taken;
+      init_active_q <= init_units_active;
+      if (init_units_active) begin
+        init_index_q <= init_units_index;
+      end
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (parser_sched_valid_p2[port]) begin
           spacing_q[port] <= SLOT_W'(1);
@@ -77,7 +101,8 @@ module dmp_slot_properties
   end
 
   always_ff @(posedge clk) begin
-    cmd_q <= regs_sched_cmd;
+    cmd_q       <= regs_sched_cmd;
+    desc_last_q <= parser_sched_desc_p2;
   end
 
   // Count slots from the cycle ready rises
@@ -91,9 +116,17 @@ module dmp_slot_properties
 
   // Follow each descriptor from arrival to its slot
   always_comb begin
+    leave_port = '0;
+    leave_wait = '0;
+    leave_desc = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       expect_leave[port] = (expect_pending_q[port] || parser_sched_valid_p2[port])
           && (32'(expect_slot_q) == port);
+      if (expect_leave[port]) begin
+        leave_port = PORT_W'(port);
+        leave_wait = expect_pending_q[port] ? expect_age_q[port] : '0;
+        leave_desc = expect_pending_q[port] ? expect_desc_q[port] : parser_sched_desc_p2[port];
+      end
     end
   end
 
@@ -135,20 +168,30 @@ module dmp_slot_properties
     end
   end
 
-  // Decode the token against the reference
-  always_comb begin
-    active = started_q && rst_n;
-    token_frame = sched_table_token_s0.valid && !sched_table_token_s0.host;
-    token_port = sched_table_token_s0.port;
-    token_from_pending = expect_pending_q[token_port]
-        && (sched_table_token_s0.slot_wait == expect_age_q[token_port])
-        && (sched_table_token_s0.desc == expect_desc_q[token_port]);
-    token_from_parser = !expect_pending_q[token_port] && parser_sched_valid_p2[token_port]
-        && (sched_table_token_s0.slot_wait == '0)
-        && (sched_table_token_s0.desc == parser_sched_desc_p2[token_port]);
+  // Delay the expected token by the scheduler register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_valid_q <= 1'b0;
+      expect_host_q  <= 1'b0;
+      expect_port_q  <= '0;
+      expect_wait_q  <= '0;
+    end else begin
+      expect_valid_q <= (|expect_leave) || sched_regs_cmd_taken;
+      expect_host_q  <= sched_regs_cmd_taken;
+      expect_port_q  <= leave_port;
+      expect_wait_q  <= leave_wait;
+    end
   end
 
-  // Environment: reset first, ready rises once, the tap rule, commands held until taken
+  always_ff @(posedge clk) begin
+    expect_token_desc_q <= leave_desc;
+  end
+
+  assign active = started_q && rst_n;
+  assign token_frame = sched_table_token_s0.valid && !sched_table_token_s0.host;
+
+  // Environment: reset first, ready rises once as the initialization pass ends, the tap rule,
+  // descriptors held by the parser until the next one, and commands held until taken
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
@@ -156,6 +199,7 @@ module dmp_slot_properties
     if (!rst_n) begin
       assume (!init_sched_ready);
     end
+    assume (init_units_active == !init_sched_ready);
     if (rst_n && ready_q) begin
       assume (init_sched_ready);
     end
@@ -167,6 +211,9 @@ module dmp_slot_properties
       if (parser_sched_valid_p2[port]) begin
         assume (32'(spacing_q[port]) >= TAP_MIN_SPACING);
       end
+      if (started_q && !parser_sched_valid_p2[port]) begin
+        assume (parser_sched_desc_p2[port] == desc_last_q[port]);
+      end
     end
     if (rst_n && cmd_valid_q && !cmd_taken_q) begin
       assume (regs_sched_cmd_valid);
@@ -174,36 +221,50 @@ module dmp_slot_properties
     end
   end
 
-  // A descriptor leaves in the first cycle of its slot, unchanged, with its wait
+  // A descriptor is taken in the first cycle of its slot and reaches S0 one cycle later,
+  // unchanged, with its wait
   always_comb begin
-    if (active && token_frame) begin
-      assert (32'(expect_slot_q) == 32'(token_port));
-      assert (token_from_pending || token_from_parser);
-      assert (32'(sched_table_token_s0.slot_wait) <= MAX_WAIT);
+    if (active) begin
+      assert (sched_table_token_s0.valid == expect_valid_q);
+      if (sched_table_token_s0.valid) begin
+        assert (sched_table_token_s0.host == expect_host_q);
+      end
+      if (token_frame) begin
+        assert (sched_table_token_s0.port == expect_port_q);
+        assert (sched_table_token_s0.slot_wait == expect_wait_q);
+        assert (sched_table_token_s0.desc == expect_token_desc_q);
+        assert (32'(sched_table_token_s0.slot_wait) <= MAX_WAIT);
+      end
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (active && expect_leave[port]) begin
-        assert (token_frame && (32'(token_port) == port));
-      end
       if (active && expect_pending_q[port]) begin
         assert (32'(expect_age_q[port]) <= MAX_WAIT);
       end
     end
   end
 
-  // The host command enters in slot 8 only, within one period
+  // The host command is taken in slot 8 only, within one period, and reaches S0 one cycle later
   always_comb begin
     if (active) begin
-      assert (sched_regs_cmd_taken == (sched_table_token_s0.valid && sched_table_token_s0.host));
       assert (32'(host_wait_q) <= MAX_WAIT);
       if (sched_regs_cmd_taken) begin
         assert (regs_sched_cmd_valid && (32'(expect_slot_q) == HOST_SLOT));
-        assert (sched_table_token_s0.cmd == regs_sched_cmd);
       end
       if (regs_sched_cmd_valid && (32'(expect_slot_q) == HOST_SLOT)) begin
         assert (sched_regs_cmd_taken);
       end
-      if (!(|expect_leave) && !sched_regs_cmd_taken) begin
+      if (sched_table_token_s0.valid && sched_table_token_s0.host) begin
+        assert (sched_table_token_s0.cmd == cmd_q);
+      end
+    end
+  end
+
+  // The table sees the initialization pass from the same register, one cycle late
+  always_comb begin
+    if (active) begin
+      assert (sched_table_init_active_s0 == init_active_q);
+      assert (sched_table_init_index_s0 == init_index_q);
+      if (sched_table_init_active_s0) begin
         assert (!sched_table_token_s0.valid);
       end
     end
@@ -237,10 +298,17 @@ module dmp_slot_properties
         assert (expect_slot_q == '0);
         assert (expect_pending_q == '0);
         assert (host_wait_q == '0);
+        assert (!expect_valid_q);
       end
       if (host_wait_q != '0) begin
         assert (cmd_valid_q && !cmd_taken_q);
         assert (host_wait_q <= expect_slot_q);
+      end
+      if (init_active_q) begin
+        assert (!expect_valid_q);
+      end
+      if (expect_valid_q && expect_host_q) begin
+        assert (32'(expect_slot_q) == 0);
       end
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -248,8 +316,8 @@ module dmp_slot_properties
         assert (expect_age_q[port] != '0);
         assert (32'(expect_age_q[port]) + 32'(slot_distance[port]) <= MAX_WAIT);
         assert (spacing_q[port] == expect_age_q[port]);
+        assert (desc_last_q[port] == expect_desc_q[port]);
         assert (u_slot_scheduler.pending_wait_q[port] == expect_age_q[port]);
-        assert (u_slot_scheduler.pending_desc_q[port] == expect_desc_q[port]);
       end
     end
   end

@@ -8,8 +8,9 @@ package dmp_ref_model_pkg;
   localparam int NUM_PORTS = 8;
   localparam int SLOT_PERIOD = 9;
   localparam int HOST_SLOT = 8;
-  localparam int VERDICT_LATENCY = 21;
-  localparam int TLAST_TO_S0 = 2;
+  localparam int VERDICT_LATENCY = 22;
+  localparam int TLAST_TO_S0 = 3;
+  localparam int ACCESS_TO_S0 = 2;
   localparam int S0_TO_S5 = 5;
   localparam int TAP_RULE_CYCLES = 9;
   localparam int NUM_SUBS = 1024;
@@ -751,9 +752,9 @@ package dmp_ref_model_pkg;
       end
     endfunction
 
-    // Slot of a cycle
+    // Slot of the token at S0 in cycle c, which was taken in the cycle before
     function int slot_of(longint c);
-      return int'((c - c_ready) % SLOT_PERIOD);
+      return int'(((c - c_ready - 1) % SLOT_PERIOD + SLOT_PERIOD) % SLOT_PERIOD);
     endfunction
 
     function longint next_slot(longint earliest, int slot);
@@ -1331,7 +1332,7 @@ package dmp_ref_model_pkg;
           token.opcode = new_cmd[3:0];
           token.clear_state = new_cmd[8];
           token.access_cycle = cycle;
-          token.s0 = next_slot(cycle + 1, HOST_SLOT);
+          token.s0 = next_slot(cycle + ACCESS_TO_S0, HOST_SLOT);
           tokens[token.s0+S0_TO_S5] = token;
           cmd_pending = 1'b1;
           cmd_acted = 1'b0;

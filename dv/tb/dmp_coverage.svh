@@ -500,7 +500,7 @@ class dmp_coverage;
     int opcode = token.opcode;
     int config_clear = opcode == OP_CONFIG_WRITE ? 1 + int'(token.clear_state) : 0;
     bit writes = opcode == OP_STATE_RESET || config_clear == 2;
-    command_cg.sample(opcode, config_clear, int'(token.s0 - token.access_cycle - 1));
+    command_cg.sample(opcode, config_clear, int'(token.s0 - token.access_cycle - ACCESS_TO_S0));
     if (writes && sweep_raise && sweep_sub == token_sub)
       sweep_cg.sample(SWEEP_COMMAND_IN_ALARM_CYCLE);
     if (writes && model.last_sup_write[token_sub] == c)

@@ -291,19 +291,24 @@ class corner_model_cases extends dmp_corner_test;
     for (first_tlast = vif.cycle + 150; first_tlast < vif.cycle + 20_000; first_tlast++) begin
       unit = tod_of(first_tlast) >> 8;
       if ((tod_of(first_tlast - 1) >> 8) != unit - 1 || tod_of(first_tlast) % 256 == 0) continue;
-      if (slot_of(first_tlast + 2) == HOST_SLOT || slot_of(first_tlast + 3) == HOST_SLOT) continue;
+      if (slot_of(
+              first_tlast + TLAST_TO_S0
+          ) == HOST_SLOT || slot_of(
+              first_tlast + TLAST_TO_S0 + 1
+          ) == HOST_SLOT)
+        continue;
       for (third_tlast = first_tlast + 2; third_tlast < first_tlast + 60; third_tlast++) begin
         if ((tod_of(third_tlast) >> 8) != unit + 64'(past)) continue;
         if (slot_of(
-                third_tlast + 2
+                third_tlast + TLAST_TO_S0
             ) == HOST_SLOT || slot_of(
-                third_tlast + 2
+                third_tlast + TLAST_TO_S0
             ) == slot_of(
-                first_tlast + 2
+                first_tlast + TLAST_TO_S0
             ) || slot_of(
-                third_tlast + 2
+                third_tlast + TLAST_TO_S0
             ) == slot_of(
-                first_tlast + 3
+                first_tlast + TLAST_TO_S0 + 1
             ))
           continue;
         found = 1'b1;
@@ -322,12 +327,12 @@ class corner_model_cases extends dmp_corner_test;
             first_deadline,
             second_deadline
             ));
-    plan_frame(slot_of(first_tlast + 2), counters(stream, 32'd1, 32'd2, 32'd0), first_tlast,
-               REASON_RETRANSMISSION, {text, ", later T processed first"});
-    plan_frame(slot_of(first_tlast + 3), counters(stream, 32'd1, 32'd3, 32'd0), first_tlast - 1,
-               REASON_RETRANSMISSION, {text, ", earlier T processed second"});
-    plan_frame(slot_of(third_tlast + 2), counters(stream, 32'd1, 32'd4, LONG_TAL), third_tlast,
-               REASON_RETRANSMISSION, text);
+    plan_frame(slot_of(first_tlast + TLAST_TO_S0), counters(stream, 32'd1, 32'd2, 32'd0),
+               first_tlast, REASON_RETRANSMISSION, {text, ", later T processed first"});
+    plan_frame(slot_of(first_tlast + TLAST_TO_S0 + 1), counters(stream, 32'd1, 32'd3, 32'd0),
+               first_tlast - 1, REASON_RETRANSMISSION, {text, ", earlier T processed second"});
+    plan_frame(slot_of(third_tlast + TLAST_TO_S0), counters(stream, 32'd1, 32'd4, LONG_TAL),
+               third_tlast, REASON_RETRANSMISSION, text);
     check_plans();
     if (env.model.tod_at(
             first_tlast

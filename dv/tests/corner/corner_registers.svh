@@ -273,7 +273,7 @@ class corner_registers extends dmp_corner_test;
       // CONFIG_READ written where its S0 is 8 cycles away, so 7 writes fall inside BUSY
       settle();
       access = vif.cycle + 4;
-      while (slot_of(access + 1) != 0) access ++;
+      while (slot_of(access + ACCESS_TO_S0) != 0) access ++;
       env.wait_until(access - 1);
       env.host.write(REG_CMD, 32'h7);
       if (env.host.last_access != access)

@@ -555,12 +555,13 @@ virtual class dmp_corner_test;
   // Host command whose S5 lands in the given cycle; the bus must be free
   task command_at(int opcode, bit clear_state, longint s5);
     longint s0 = s5 - S0_TO_S5;
+    longint access = s0 - ACCESS_TO_S0;
     if (slot_of(s0) != HOST_SLOT) error($sformatf("cycle %0d is not a host slot", s0));
-    if (vif.cycle >= s0 - 2) error($sformatf("command for S5 %0d planned too late", s5));
-    env.wait_until(s0 - 2);
+    if (vif.cycle >= access - 1) error($sformatf("command for S5 %0d planned too late", s5));
+    env.wait_until(access - 1);
     env.host.write(REG_CMD, {23'h0, clear_state, 4'h0, 4'(opcode)});
-    if (env.host.last_access != s0 - 1)
-      error($sformatf("CMD access at %0d, planned %0d", env.host.last_access, s0 - 1));
+    if (env.host.last_access != access)
+      error($sformatf("CMD access at %0d, planned %0d", env.host.last_access, access));
   endtask
 
   task wait_command_done();
