@@ -91,7 +91,8 @@ uncertainty is charged on both sides, which leaves 0.25 ns in hand.
      - ``init_units_*`` and the ``init_*_ready`` inputs,
        ``parser_sched_*``, ``parser_regs_overrun``,
        ``regs_sched_cmd_valid``, ``regs_sched_cmd``,
-       ``regs_verdict_action``, ``table_rmw_token_s3``,
+       ``regs_verdict_action``, ``sched_table_token_s0``,
+       ``sched_table_init_*``, ``table_rmw_token_s3``,
        ``verdict_regs_*_count``, ``queue_regs_level``,
        ``queue_regs_drop``, ``queue_regs_drop_count``
    * - Any other
@@ -102,13 +103,18 @@ uncertainty is charged on both sides, which leaves 0.25 ns in hand.
 A port in the first row is given an input delay of 2.5 ns in the receiving
 unit and an output delay of 10 ns in the driving unit. The driving layout
 therefore checks that the port really comes from a flop, because nothing but
-clock-to-output and wire fits in 2.25 ns. The flop row is needed by the slot
-scheduler, whose S0 token is a multiplexer from the parser descriptors and
-the host command to the match table. Under an even split such a feedthrough
-has no time at all, and registering the token would add a cycle to the
-verdict latency and to every table command. A port is added to the first row
+clock-to-output and wire fits in 2.25 ns. A port is added to the first row
 only when the RTL of its driver assigns it from a flop, and the layout of
 the driver then proves it.
+
+The slot scheduler registers its S0 token, together with the host command and
+the initialization pass that the match table uses to clear its buckets. Its
+slot multiplexer therefore ends at a flop of its own, and the match table
+reaches its way SRAM pins from that register through its own logic only. The
+register adds one cycle to the verdict latency and to every table command.
+Earlier the token was a multiplexer from the parser descriptors and the host
+command straight to the match table, which met the budgets only because both
+ends of the parser boundary were flops.
 
 ``tod_ns`` is driven by the counter of the switch's IEEE 1588 clock in the
 same clock domain, so its real input delay is well below 3.75 ns. It is
@@ -340,6 +346,8 @@ minimum input delay of 0.3 ns does not include the clock latency of the
 parser flops that drive the port, while the capturing flops of the unit get
 their latency from the clock tree, so every input that feeds a flop directly
 needs a hold buffer. In the whole design both flops hang on the same tree.
+Both scheduler attempts were laid out before the token register, and the
+descriptor copy that held the 2,512 hold paths is gone from the RTL since.
 
 Whole design after placement
 ----------------------------
@@ -453,10 +461,10 @@ is passed through in one cycle:
      - ``parser_sched_valid_p2`` to a way SRAM address
 
 The earlier run placed the way SRAMs elsewhere and had +1.45 ns on the
-scheduler path, so these paths depend on where the macros land. The RTL fix
-is to take the SRAM address from a register inside the match table, or to
-select the scheduler's descriptor straight from the parser's held register,
-which shortens the cone. Neither is made yet (see the known issues).
+scheduler path, so these paths depend on where the macros land. The
+scheduler now registers its S0 token and the initialization pass of the
+table (see Unit boundaries), which removes the three failing paths from the
+RTL. The placement has not been run again since that change.
 Synthesis drops the instance path of the ``reason_q`` flops in each parser's
 walker, so the report lists them under ``(top)``, and those pairs are paths
 inside one parser. The negative ``input`` slack is on ``tap_tdata`` into the
@@ -495,8 +503,14 @@ Fixes
        left their path. The unit layout went from -1.70 ns to +0.15 ns.
    * - ``syn/constraint.sdc``
      - Boundaries driven straight from a flop give the driving unit 20
-       percent of the period, which lets the slot scheduler pass its S0
+       percent of the period, which let the slot scheduler pass its S0
        multiplexer through in one cycle.
+   * - ``rtl/dmp_slot_scheduler.sv``
+     - The S0 token, the host command and the table's initialization pass
+       leave the scheduler from one register, and the waiting descriptors
+       are read from the parsers instead of a 2,512-flop copy. L grows from
+       21 to 22 cycles.
 
-``make synth`` meets setup. After placement three paths into the match
-table's SRAM addresses remain open (see Whole design after placement).
+``make synth`` meets setup. The three paths into the match table's SRAM
+addresses that failed after placement no longer exist in the RTL, and the
+placement has not been repeated (see Whole design after placement).

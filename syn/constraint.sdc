@@ -39,6 +39,7 @@ set flop_ports {
   init_sup_ready
   parser_sched_valid_p2 parser_sched_desc_p2 parser_regs_overrun
   regs_sched_cmd_valid regs_sched_cmd regs_verdict_action
+  sched_table_token_s0 sched_table_init_active_s0 sched_table_init_index_s0
   table_rmw_token_s3
   verdict_regs_reason_count verdict_regs_port_count
   queue_regs_level queue_regs_drop queue_regs_drop_count
