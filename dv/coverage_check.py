@@ -9,6 +9,8 @@ from collections import defaultdict
 from pathlib import Path
 
 POINT_PREFIX = "__vlAnonCG_"
+# Blocks by the folder of their covergroup sources, the most specific first
+BLOCKS = (("dv/hsr/", "HSR/PRP engine"), ("dv/", "Durant-MAP"))
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 BRANCH_LINE_POINTS = ("case", "elsif", "if", "else")
 
@@ -41,8 +43,16 @@ def read_exclusions(path, errors):
     return exclusions
 
 
+def block_of(source):
+    for folder, block in BLOCKS:
+        if source.startswith(folder):
+            return block
+    return None
+
+
 def read_data(path, errors):
     points = defaultdict(int)
+    point_blocks = {}
     branches = defaultdict(int)
     for number, raw in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if raw.startswith("#") or not raw.strip():
@@ -62,6 +72,13 @@ def read_data(path, errors):
             name = fields.get("h", "")
             if name.startswith(POINT_PREFIX):
                 name = name[len(POINT_PREFIX):]
+            block = block_of(fields.get("f", ""))
+            if not block:
+                errors.append(f"{path}:{number}: cover point {name} of no known block")
+                continue
+            if point_blocks.setdefault(name, block) != block:
+                errors.append(f"{path}:{number}: cover point {name} is in two blocks")
+                continue
             points[name] += count
 
         # RTL branches, merged over instances and benches by source position. Verilator files
@@ -75,7 +92,7 @@ def read_data(path, errors):
                 continue
             key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
             branches[key] += count
-    return points, branches
+    return points, point_blocks, branches
 
 
 def read_lines(path, errors):
@@ -131,7 +148,7 @@ def main():
     exclusions = read_exclusions(args.exclusions, errors)
     print(f"coverage: {len(exclusions)} exclusions in {args.exclusions}")
     print(f"coverage: reading {args.data} and {args.info}")
-    points, branches = read_data(args.data, errors)
+    points, point_blocks, branches = read_data(args.data, errors)
     lines = read_lines(args.info, errors)
 
     # RTL lines and branches
@@ -156,30 +173,33 @@ def main():
     elif percent(branches_hit, len(kept_branches)) < args.minimum:
         errors.append(f"rtl/ branch coverage is below {args.minimum:.0f}%")
 
-    # Cover points, by covergroup
-    groups = defaultdict(lambda: [0, 0])
-    missed = []
-    excluded = 0
-    for name in sorted(points):
-        if point_excluded(name, exclusions):
-            excluded += 1
-            continue
-        group = name.split(".", 1)[0]
-        groups[group][1] += 1
-        if points[name] > 0:
-            groups[group][0] += 1
-        else:
-            missed.append(name)
-    for group in sorted(groups):
-        print(f"coverage:   {group:<14} {groups[group][0]:>4} of {groups[group][1]:>4}")
-    total = sum(group[1] for group in groups.values())
-    print(f"coverage: cover points {total - len(missed)} of {total} hit, {excluded} excluded")
-    for name in missed:
-        print(f"coverage: not hit: {name}")
-    if not points:
-        errors.append("no cover points in the coverage data")
-    if missed:
-        errors.append(f"{len(missed)} cover points not hit")
+    # Cover points of each block with their hit counts, by covergroup
+    for _, block in BLOCKS:
+        groups = defaultdict(list)
+        for name in sorted(name for name in points if point_blocks[name] == block):
+            groups[name.split(".", 1)[0]].append(name)
+        missed = []
+        total = 0
+        excluded = 0
+        print(f"coverage: {block} cover points")
+        for group in sorted(groups):
+            kept = [name for name in groups[group] if not point_excluded(name, exclusions)]
+            hit = sum(points[name] > 0 for name in kept)
+            print(f"coverage:   {group:<18} {hit:>4} of {len(kept):>4}")
+            for name in groups[group]:
+                note = "" if name in kept else " (excluded)"
+                print(f"coverage:     {name[len(group) + 1:]:<44} {points[name]:>9}{note}")
+            missed += [name for name in kept if points[name] == 0]
+            total += len(kept)
+            excluded += len(groups[group]) - len(kept)
+        print(f"coverage: {block} cover points {total - len(missed)} of {total} hit, "
+              f"{excluded} excluded")
+        for name in missed:
+            print(f"coverage: not hit: {name}")
+        if not groups:
+            errors.append(f"no {block} cover points in the coverage data")
+        if missed:
+            errors.append(f"{len(missed)} {block} cover points not hit")
 
     # Every exclusion must match something
     for exclusion in exclusions:

@@ -4,6 +4,7 @@ class dmp_hsr_env;
   virtual dmp_hsr_tb_if vif;
   dmp_hsr_model model;
   dmp_hsr_monitor monitor;
+  dmp_hsr_coverage coverage;
   dmp_hsr_tap_driver taps[NUM_TAPS];
   dmp_hsr_host host;
   string test_name;
@@ -17,6 +18,7 @@ class dmp_hsr_env;
     this.test_name = test_name;
     model = new();
     monitor = new(vif, model);
+    coverage = new();
     for (int p = 0; p < NUM_TAPS; p++) taps[p] = new(vif, p);
     host = new(vif);
     max_cycles = 3_000_000;
@@ -277,6 +279,7 @@ class dmp_hsr_env;
         monitor.counter_reads_checked, monitor.table_words_checked, monitor.irq_checked);
     $display("[%0d] table: %0d inserts, %0d evictions, %0d take-backs, %0d swept", vif.cycle,
              model.inserts, model.evictions, model.take_backs, model.sweeps_freed);
+    coverage.sample_model(model, vif.cycle);
     foreach (model.cover_hits[name])
     $display("[%0d] cover %s: %0d", vif.cycle, name, model.cover_hits[name]);
     foreach (dmp_hsr_report::groups[group])

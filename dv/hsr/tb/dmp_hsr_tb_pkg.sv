@@ -10,6 +10,7 @@ package dmp_hsr_tb_pkg;
   `include "dmp_hsr_tap_driver.svh"
   `include "dmp_hsr_host.svh"
   `include "dmp_hsr_monitor.svh"
+  `include "dmp_hsr_coverage.svh"
   `include "dmp_hsr_env.svh"
 
 endpackage

@@ -236,6 +236,8 @@ package dmp_hsr_top_tests_pkg;
   `include "hsr_top_stamps.svh"
   `include "hsr_top_sweeper.svh"
   `include "hsr_top_tap_rule.svh"
+  `include "hsr_top_maintenance.svh"
+  `include "hsr_top_take_back.svh"
 
   function automatic dmp_hsr_top_test create_test(string name, dmp_hsr_env env);
     case (name)
@@ -285,6 +287,14 @@ package dmp_hsr_top_tests_pkg;
       end
       "hsr_top_tap_rule": begin
         hsr_top_tap_rule test = new(env);
+        return test;
+      end
+      "hsr_top_maintenance": begin
+        hsr_top_maintenance test = new(env);
+        return test;
+      end
+      "hsr_top_take_back": begin
+        hsr_top_take_back test = new(env);
         return test;
       end
       default: return null;
