@@ -400,6 +400,10 @@ source and type call for it:
 Ingress ports 9 to 15 are not used and their frames pass unchanged. General
 messages, PTP over UDP and every other frame pass unchanged.
 
+The corrector decides before the rest of the common header has arrived, so
+for this rule a frame is a PTP message without the Frame walk's condition
+that it holds the whole common header.
+
 Let a be the cycle in which the MAC accepts the frame's first beat on
 ``tx_out``. The egress wire time and the residence are
 
