@@ -461,8 +461,9 @@ every beat leaves exactly ``DELAY_CYCLES`` after it came in, and no idle cycle
 is put into the stream. A beat is held past that cycle only while:
 
 * the MAC has not taken an earlier beat,
-* ``FCS_PRESENT`` is 1 and neither the frame's tlast nor the two beats after
-  it have been accepted (so that the last four octets are known), or
+* ``FCS_PRESENT`` is 1 and neither the frame's tlast nor the second beat
+  after it was accepted three or more cycles before (so that the last four
+  octets are known and the incoming FCS is checked), or
 * it carries a correctionField octet of a frame that is being corrected and
   the new correctionField is not ready. It is ready by the later of cycle
   x + 4, where x is the cycle in which the frame's last correctionField beat
