@@ -464,10 +464,15 @@ is put into the stream. A beat is held past that cycle only while:
 * ``FCS_PRESENT`` is 1 and neither the frame's tlast nor the second beat
   after it was accepted three or more cycles before (so that the last four
   octets are known and the incoming FCS is checked), or
-* it carries a correctionField octet of a frame that is being corrected and
-  the new correctionField is not ready. It is ready by the later of cycle
-  x + 4, where x is the cycle in which the frame's last correctionField beat
-  was accepted, and cycle a + ``TX_OFFSET_DELAY`` + 8.
+* it carries a correctionField octet of a frame that is being corrected, or
+  would be if it were long enough, and the new correctionField is not ready.
+  It is ready by the latest of cycle x + 4, where x is the cycle in which the
+  frame's last correctionField beat was accepted, cycle
+  a + ``TX_OFFSET_DELAY`` + 8 and cycle y + 2, where y is the cycle in which
+  the beat that settles the frame's length was accepted. That beat is its last
+  correctionField beat, or the second beat after it when ``FCS_PRESENT`` is 1,
+  or an earlier tlast. A frame that turns out too short is ready in cycle
+  y + 2.
 
 Under these rules a continuous stream never meets the third one, whatever its
 tags. ``tx_in_tready`` is high while the delay line has room for another beat,
