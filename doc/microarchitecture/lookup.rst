@@ -2,7 +2,8 @@ Slot scheduler and match table
 ==============================
 
 ``dmp_slot_scheduler`` merges the descriptors of the eight parsers and the
-host command into one token stream, one token per cycle at most.
+host command into one token stream, one token per cycle at most, and
+registers each token before it enters the match table at S0.
 ``dmp_match_table`` looks every token up in the hash table and the stash,
 executes the table commands and hands the token to the state stage in S3.
 
@@ -13,13 +14,13 @@ executes the table commands and hands the token to the state stage in S3.
    * - File
      - Contents
    * - ``rtl/dmp_slot_scheduler.sv``
-     - Slot counter, pending descriptor per port, slot multiplexer
+     - Slot counter, wait count per port, slot multiplexer, S0 register
    * - ``rtl/dmp_match_table.sv``
      - Way SRAMs, stash, compare and priority select, command results
    * - ``rtl/dmp_table_hash.sv``
      - One bucket hash of a command key, as a parity tree
    * - ``dv/checkers/dmp_slot_scheduler_checker.sv``
-     - Reference slot counter and pending model, bound to the scheduler
+     - Reference slot counter and wait model, bound to the scheduler
    * - ``dv/checkers/dmp_match_table_checker.sv``
      - Shadow table updated atomically in S0 order, bound to the table
    * - ``dv/formal/dmp_slot_properties.sv``
@@ -33,26 +34,39 @@ and holds there while ``init_sched_ready`` is low, so the cycle in which ready
 rises is slot 0. It then rotates through slots 0 to 8. Slot p (0 to 7)
 selects port p and slot 8 the host.
 
-Each port has one pending register with a valid bit, the descriptor and a
-wait count. A descriptor on ``parser_sched_valid_p2`` goes straight to the
-token when its slot is the current one (wait 0). Otherwise it is stored with
-a wait of 1, the wait counts up every cycle, and the descriptor leaves in the
-next cycle of its slot with the count as ``slot_wait``. The tap rule spaces
-two descriptors of one port by at least 9 cycles, so the register is always
-empty again when the next descriptor arrives. The checker asserts this.
+The scheduler keeps no copy of a descriptor. A parser loads its descriptor
+register only with ``parser_sched_valid_p2`` and holds it until its next
+descriptor, which the tap rule places at least 9 cycles later. Every wait
+is at most 8 cycles, so the descriptor is still in the parser when its slot
+comes, and the slot multiplexer reads it there. The parser checker asserts
+this hold as a property of the parser's interface.
+
+Each port has a valid bit and a wait count. A descriptor whose slot is the
+current one is taken at once (wait 0). Otherwise the valid bit is set with a
+wait of 1, the wait counts up every cycle, and the descriptor is taken in the
+next cycle of its slot with the count as ``slot_wait``. The tap rule keeps
+the valid bit clear when the next descriptor arrives, which the checker
+asserts.
 
 The host command is taken in a slot 8 cycle in which ``regs_sched_cmd_valid``
 is high. ``sched_regs_cmd_taken`` is combinational from the valid and the
 slot, so the register block clears its valid at the end of that cycle.
 
-The token is built by an and-or multiplexer over the one-hot slot. Its
-``valid``, ``host``, ``port`` and ``slot_wait`` are exact in every cycle,
-and ``port`` and ``slot_wait`` are 0 for a host token and an idle slot.
-``desc`` is zero in slot 8 and in an idle slot. ``cmd`` carries
-``regs_sched_cmd`` in every cycle, ungated, so the hash of a LOOKUP key does
-not wait for the slot decode. The match table clears the fields a token does
-not own when it registers the token into S1, so from S1 on a frame token has
-a zero ``cmd`` and a host token a zero ``desc``.
+The multiplexer is an and-or over the one-hot slot, and its result is
+registered into ``sched_table_token_s0``, so a token reaches S0 one cycle
+after the cycle it was taken in. ``valid``, ``host``, ``port`` and
+``slot_wait`` are loaded in every cycle, and ``port`` and ``slot_wait`` are
+0 for a host token and an idle slot. ``desc`` is loaded in every port slot
+and ``cmd`` in every host slot, whether or not a token is taken, so that
+neither enable depends on a valid from another unit. The match table clears
+the fields a token does not own when it registers the token into S1, so from
+S1 on a frame token has a zero ``cmd`` and a host token a zero ``desc``.
+
+The same register holds the initialization pass for the match table
+(``sched_table_init_active_s0`` and ``sched_table_init_index_s0``), so the
+table clears its buckets one cycle after the other units. The last clear is
+written in the cycle in which ``ready`` rises, and no token can reach S0
+before the next cycle.
 
 Match table
 -----------
@@ -147,9 +161,11 @@ Timing
 ------
 
 No logic follows an SRAM output in its own cycle. The S0 paths run from the
-one-hot slot register and the parser and command flops through the token
-multiplexer into the SRAM address and enable pins, and for a LOOKUP through
-the key hash. The hash is evaluated as nine parity trees over fixed key
+scheduler's token register through the address and enable selection of the
+match table into the SRAM pins, and for a LOOKUP through the key hash. The
+slot multiplexer ends at that register, so no path from the parsers, the
+register block or the initialization control reaches an SRAM pin in the
+same cycle. The hash is evaluated as nine parity trees over fixed key
 masks (about seven XOR levels), because the CRC written as a loop
 synthesizes to a chain of about 40 XOR gates. The S1 path compares eight
 stash keys and encodes the lowest match. The S2 path compares four way keys
@@ -169,11 +185,13 @@ being fanout buffering.
 Verification
 ------------
 
-The scheduler checker keeps its own slot counter and pending model and
-asserts that every descriptor leaves unchanged in the first cycle of its
-slot with its wait, that none is lost, duplicated or overwritten, that the
-wait is at most 8, and that the host command is taken exactly in slot 8
-within one period. The table checker keeps a shadow table that applies
+The scheduler checker keeps its own slot counter and wait model and asserts
+that every descriptor is taken in the first cycle of its slot and reaches S0
+one cycle later, unchanged from its arrival and with its wait, that none is
+lost, duplicated or overwritten, that the wait is at most 8, that the parser
+still holds a waiting descriptor, and that the host command is taken exactly
+in slot 8 within one period. It also checks that the table's initialization
+pass is the registered copy of the one of the other units. The table checker keeps a shadow table that applies
 every command atomically at its S0 and asserts that every token leaves S3
 with the outcome the shadow gave it, and that a frame's hashes match its
 key.
@@ -181,8 +199,10 @@ key.
 ``make formal`` runs ``dv/formal/slot_determinism.sby``. Its ``prove`` task
 proves the scheduler properties without a bound by k-induction (depth 2,
 smtbmc with bitwuzla). The environment assumes a reset in the first cycle,
-a ready that rises once, the tap rule on every port and a command held until
-taken. The induction is strengthened by invariants that tie the reference
-model to the slot counter and the pending registers. Its ``cover`` task
+a ready that rises once as the initialization pass ends, the tap rule on
+every port, a descriptor that changes only with its valid (the parser's
+property) and a command held until taken. The induction is strengthened by
+invariants that tie the reference model to the slot counter and the wait
+counts. Its ``cover`` task
 reaches a wait of 0 and of 8, a host wait of 8 and all eight ports arriving
 in one host slot.

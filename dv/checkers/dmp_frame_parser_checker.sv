@@ -157,9 +157,25 @@ module dmp_frame_parser_checker
       assert (!parser_sched_valid_p2 || parser_sched_desc_p2.goose_ok || desc_fields_clear);
       assert (!(parser_sched_valid_p2 && parser_sched_desc_p2.goose_ok) || desc_hash_ok);
       assert (desc_spaced);
-    end
-    if (formal_started_q) begin
       assert (desc_held);
+    end
+  end
+
+  // Tie the descriptor age to the tap gap, two cycles behind it, for the induction
+  always_comb begin
+    if (rst_n) begin
+      assert (desc_age_q <= GAP_W'(TAP_MIN_SPACING));
+      assert (expect_accept_q[0] == (expect_gap_q == GAP_W'(1)));
+      assert (expect_accept_q[1] == (expect_gap_q == GAP_W'(2)));
+      if (expect_gap_q == GAP_W'(1)) begin
+        assert (desc_age_q >= GAP_W'(TAP_MIN_SPACING - 1));
+      end else if (expect_gap_q == GAP_W'(2)) begin
+        assert (desc_age_q == GAP_W'(TAP_MIN_SPACING));
+      end else if (expect_gap_q < GAP_W'(TAP_MIN_SPACING)) begin
+        assert (desc_age_q == expect_gap_q - GAP_W'(PARSE_CYCLES));
+      end else begin
+        assert (desc_age_q >= GAP_W'(TAP_MIN_SPACING - PARSE_CYCLES));
+      end
     end
   end
 
