@@ -3,3 +3,5 @@ dv/tc/checkers/dmp_tc_stamp_port_checker.sv
 dv/tc/checkers/dmp_tc_capture_port_checker.sv
 dv/tc/checkers/dmp_tc_regs_port_checker.sv
 dv/tc/checkers/dmp_tc_reset_port_checker.sv
+dv/tc/checkers/dmp_tc_corrector_checker.sv
+dv/tc/checkers/dmp_tc_delay_line_checker.sv
