@@ -96,16 +96,6 @@ HSR/PRP engine
 
 * The HSR/PRP engine is synthesized and timed (``make synth
   SYNTH_TOP=dmp_hsr_top``) but not laid out.
-* Each host table read takes the maintenance slot of one period from the
-  sweeper. A host that reads the table without pause for seconds can let the
-  age of an expired entry that the sweeper has not visited wrap around, and
-  the entry then matches again. The interface specification states the limit.
-  Letting a host read take a slot only after a sweep would bound it at the
-  cost of a second period of wait.
-* The sweeper counts at most one leaving entry for each LAN on a visit, so
-  other expired entries seen on one LAN only stay in the bucket, never
-  matching, until a later visit (at most five visits, 770 us). Their
-  ``CntUniqueA`` and ``CntUniqueB`` counts come that much later.
 * The Murphi models set no ``seen`` flag from a head token that does not
   forward, where the specification sets it. ``seen`` feeds only the
   counters and the live-eviction rule. The pipeline model takes errored

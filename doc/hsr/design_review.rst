@@ -63,8 +63,8 @@ Review findings
        one LAN only leaves the table, by sweep, reuse or eviction.
        ``CNT_LIVE_EVICT`` counts only entries that still wait for a copy.
      - ``hsr_corner/hsr_corner_prp_load``, ``hsr_corner/hsr_corner_bucket_full``,
-       ``hsr_top/hsr_top_sweeper`` (a sweep frees and counts at most one entry
-       seen on one LAN for each LAN and visit)
+       ``hsr_top/hsr_top_sweeper`` (a sweep frees and counts every expired
+       entry of its bucket, up to five seen on one LAN only)
    * - 4
      - The enable interlock locked itself, and the flush raced traffic. A
        write of ``ENABLE`` = 0 got ``pslverr`` while ``ENABLE`` was 1. With

@@ -368,18 +368,15 @@ entries included) counts ``CNT_LIVE_EVICT`` and sets
 ``IRQ_STATUS.LIVE_EVICT``. A flush and a take-back free entries without
 counting.
 
-The sweeper visits bucket k, k + 1, ... in the maintenance slot of every
-period that carries no host read. On each visit it frees every expired entry
-of the bucket except the entries seen on one LAN only, of which it frees and
-counts the lowest way for each LAN, so that one decision adds at most one to
-``CntUniqueA`` and one to ``CntUniqueB``. The others stay until a later visit,
-which never matters for a match, because an expired entry never matches. The
-sweeper visits every bucket within 1,024 periods (154 us) that carry no host
-read, and frees a bucket's five entries within five visits, far inside half
-the stamp range, so the modulo compare is safe. Note that each host read
-takes one maintenance slot from the sweeper, so a host that reads the table
-without pause for seconds can let the age of an expired, unvisited entry wrap
-and make it match again.
+The sweeper visits bucket k, k + 1, ... in the maintenance slots that carry
+no host read. A host read never takes two maintenance slots in a row, so the
+sweeper gets at least every second slot whatever the host does, and it visits
+every bucket within 2 x 1,024 periods (307 us). On each visit it frees every
+expired entry of the bucket in one write-back, and counts each of them that was
+seen on one LAN only in ``CntUniqueA`` or ``CntUniqueB``, so one visit can add
+up to five to the two counters together. An expired entry is therefore freed
+at most 2 x 1,024 periods after it expired, long before its age can wrap
+around the 16-bit stamp, so the modulo compare is safe.
 
 The one exception to duplicate discard that the standard allows: a source that
 reuses a SeqNr within ``FORGET_TIME`` has its frame taken as a duplicate.
@@ -514,8 +511,11 @@ register, and an access with ``pslverr`` changes nothing. ``pstrb`` must be
      - RO
      - 32-bit counter c as listed below, wrapping
 
-A host read waits for the next maintenance slot, at most one period, and
-copies the bucket as the table holds it after every token decided before it.
+A host read takes the next maintenance slot, unless the slot before that one
+carried a host read, in which case the slot goes to the sweeper and the read
+takes the one after. A host read therefore waits at most two periods
+(24 cycles), and copies the bucket as the table holds it after every token
+decided before it.
 ``STATUS.READ_BUSY`` is high from the write until the data is in
 ``TABLE_DATA``, when ``IRQ_STATUS.READ_DONE`` is set.
 

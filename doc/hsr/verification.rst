@@ -91,10 +91,10 @@ are listed below. Bits that a register does not list are always predicted as
      - The first 2 and the last 4 cycles of the 1,024-cycle flush, and 8
        cycles after it
    * - ``STATUS.READ_BUSY``, ``TABLE_DATA``
-     - From the maintenance slot of the read to 8 cycles later. A write of
-       ``TABLE_CMD`` within 3 cycles of a maintenance slot can be served in it
-       or in the next, and only the words that agree in both copies are
-       predicted.
+     - From the maintenance slot of the read to 8 cycles later. The model
+       places the read in the first maintenance slot at least 2 cycles after
+       the ``TABLE_CMD`` write, or in the one after when the slot before
+       carried a read.
    * - ``SEQ_COUNTER``
      - Before a written value has reached the counter, and within 8 cycles of
        an end token of I
@@ -182,9 +182,10 @@ behaviour in every test, so the table lists only what each test adds.
    * - ``hsr_top_sweeper``
      - The bucket the sweeper visits in each maintenance slot, a host read
        taking a slot, expiry at exactly ``FORGET_TIME``, buckets with two
-       expired entries seen on A only swept next to tokens of other buckets,
-       one entry freed and counted per visit and the other on the next visit,
-       host reads with
+       expired entries seen on A only swept in one visit next to tokens of
+       other buckets, a bucket of five entries seen on one LAN only (three on
+       A, two on B) whose visit adds 3 and 2 to ``CntUniqueA`` and
+       ``CntUniqueB``, host reads with
        a token of the same bucket just before and just after their slot, and a
        copy that comes after its entry expired and before the sweeper reached
        it
@@ -312,7 +313,7 @@ fails when a cover point that it requires was not hit.
    * - End token forwards after a disabled head token
      - ``hsr_corner_flush_enable``
    * - Host read of a bucket that a token changed in the same period, sweep
-       that leaves an entry seen on one LAN for a later visit
+       that counts several entries seen on one LAN only
      - ``hsr_top_sweeper``
    * - Take-back that finds its key in another way, good end token that
        misses the entry of its head token

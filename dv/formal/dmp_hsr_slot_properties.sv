@@ -54,6 +54,8 @@ module dmp_hsr_slot_properties
   logic                                                       read_valid_q;
   logic                                                       read_taken_q;
   logic            [    BUCKET_W-1:0]                         read_bucket_q;
+  logic                                                       maint_read_q;
+  logic            [             5:0]                         read_wait_q;
   logic            [      SLOT_W-1:0]                         position_q;
   logic            [   NUM_LANES-1:0]                         lane_valid;
   logic            [   NUM_LANES-1:0][  SEQ_W-1:0]            lane_seq;
@@ -145,6 +147,23 @@ module dmp_hsr_slot_properties
       read_taken_q <= sched_regs_read_taken;
     end
     read_bucket_q <= regs_sched_read_bucket;
+  end
+
+  // Track the last maintenance token and how long a read has waited
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_read_q <= 1'b0;
+      read_wait_q  <= '0;
+    end else begin
+      if (sched_table_token_s0.valid && (sched_table_token_s0.kind == KIND_MAINT)) begin
+        maint_read_q <= sched_table_token_s0.host_read;
+      end
+      if (!regs_sched_read_valid || sched_regs_read_taken) begin
+        read_wait_q <= '0;
+      end else if (read_wait_q != '1) begin
+        read_wait_q <= read_wait_q + 1'b1;
+      end
+    end
   end
 
   // Count slot positions from the cycle ready rises
@@ -273,7 +292,9 @@ module dmp_hsr_slot_properties
       if (table_units_ready && ready_q && (32'(position_q) == 2 * int'(KIND_MAINT))) begin
         assert (sched_table_token_s0.valid && (sched_table_token_s0.kind == KIND_MAINT));
         assert (sched_table_token_s0.host_read == read_taken_q);
+        assert (!(sched_table_token_s0.host_read && maint_read_q));
       end
+      assert (32'(read_wait_q) < 2 * SLOT_PERIOD);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (token_lane[lane]) begin
           assert (token_hit[lane] != '0);
@@ -326,6 +347,12 @@ module dmp_hsr_slot_properties
   always_comb begin
     if (active) begin
       assert (u_scheduler.slot_q == position_q);
+      assert (32'(position_q) < SLOT_PERIOD);
+      if (sched_table_token_s0.valid && (sched_table_token_s0.kind == KIND_MAINT)) begin
+        assert (u_scheduler.maint_read_q == sched_table_token_s0.host_read);
+      end else begin
+        assert (u_scheduler.maint_read_q == maint_read_q);
+      end
       assert (design_pending == expect_pending);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (expect_pending[lane]) begin

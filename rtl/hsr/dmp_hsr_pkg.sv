@@ -32,6 +32,7 @@ package dmp_hsr_pkg;
   localparam int unsigned BUCKET_W = 10;
   localparam int unsigned NUM_WAYS = 5;
   localparam int unsigned WAY_W = 3;
+  localparam int unsigned WAY_COUNT_W = $clog2(NUM_WAYS + 1);
   localparam int unsigned KEY_W = MAC_W + SEQ_W;
   localparam int unsigned TAG_W = KEY_W - BUCKET_W;
   localparam int unsigned AGE_W = 16;
@@ -190,17 +191,18 @@ package dmp_hsr_pkg;
 
   typedef dmp_hsr_entry_t [NUM_WAYS-1:0] dmp_hsr_bucket_t;
 
-  // Counter events of one decision
+  // Counter events of one decision. A sweep can free up to five entries seen on one LAN
+  // only, so the unique events are counts.
   typedef struct packed {
-    logic rx;
-    logic error;
-    logic wrong_lan;
-    logic duplicate;
-    logic multi;
-    logic own_rx;
-    logic unique_a;
-    logic unique_b;
-    logic live_evict;
+    logic                   rx;
+    logic                   error;
+    logic                   wrong_lan;
+    logic                   duplicate;
+    logic                   multi;
+    logic                   own_rx;
+    logic [WAY_COUNT_W-1:0] unique_a;
+    logic [WAY_COUNT_W-1:0] unique_b;
+    logic                   live_evict;
   } dmp_hsr_events_t;
 
   // Table outcome of one token, to the verdict stage

@@ -42,6 +42,7 @@ module dmp_hsr_scheduler
 
   // Token register
   logic                                           maint_issue;
+  logic                                           maint_read_q;
   logic                                           token_load;
   dmp_hsr_token_t                                 token_d;
   dmp_hsr_token_t                                 token_q;
@@ -169,9 +170,20 @@ module dmp_hsr_scheduler
     end
   end
 
-  // Take the host read in the maintenance slot
+  // Take the host read in the maintenance slot. A read never takes two maintenance slots
+  // running, so the sweeper visits every bucket within 2 x 1,024 periods and an expired
+  // entry is freed long before its age can wrap.
   assign maint_issue = issue_kind[int'(KIND_MAINT)];
-  assign sched_regs_read_taken = maint_issue && regs_sched_read_valid;
+  assign sched_regs_read_taken = maint_issue && regs_sched_read_valid && !maint_read_q;
+
+  // Remember whether the last maintenance slot carried a read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_read_q <= 1'b0;
+    end else if (maint_issue) begin
+      maint_read_q <= sched_regs_read_taken;
+    end
+  end
 
   // Build the token of the next slot
   always_comb begin

@@ -36,80 +36,87 @@ module dmp_hsr_table_decide
     output logic            outcome_set_sent_s2
 );
 
-  dmp_hsr_end_desc_t                    desc;
-  dmp_hsr_frame_config_t                frame_config;
+  dmp_hsr_end_desc_t                       desc;
+  dmp_hsr_frame_config_t                   frame_config;
 
   // Token class
-  logic                                 kind_head;
-  logic                                 kind_ring_end;
-  logic                                 kind_i_end;
-  logic                                 kind_maint;
-  logic                                 port_b;
-  logic                                 enabled;
-  logic                                 mode_hsr;
-  logic                                 mac_error;
-  logic                                 link_local;
-  logic                                 own_seq_valid;
-  logic                  [   SEQ_W-1:0] own_seq;
+  logic                                    kind_head;
+  logic                                    kind_ring_end;
+  logic                                    kind_i_end;
+  logic                                    kind_maint;
+  logic                                    port_b;
+  logic                                    enabled;
+  logic                                    mode_hsr;
+  logic                                    mac_error;
+  logic                                    link_local;
+  logic                                    own_seq_valid;
+  logic                  [      SEQ_W-1:0] own_seq;
 
   // Flag masks of this port
-  dmp_hsr_flags_t                       seen_mask;
-  dmp_hsr_flags_t                       sent_mask;
-  dmp_hsr_flags_t                       delivered_mask;
-  dmp_hsr_flags_t                       own_insert_mask;
+  dmp_hsr_flags_t                          seen_mask;
+  dmp_hsr_flags_t                          sent_mask;
+  dmp_hsr_flags_t                          delivered_mask;
+  dmp_hsr_flags_t                          own_insert_mask;
 
   // Lookup
-  logic                  [NUM_WAYS-1:0] way_live;
-  logic                  [NUM_WAYS-1:0] way_hit;
-  logic                  [NUM_WAYS-1:0] hit_onehot;
-  logic                                 hit;
-  dmp_hsr_flags_t                       hit_flags;
-  logic                                 hit_seen;
-  logic                                 hit_sent;
-  logic                                 hit_delivered;
-  logic                                 hit_own;
+  logic                  [   NUM_WAYS-1:0] way_live;
+  logic                  [   NUM_WAYS-1:0] way_hit;
+  logic                  [   NUM_WAYS-1:0] hit_onehot;
+  logic                                    hit;
+  dmp_hsr_flags_t                          hit_flags;
+  logic                                    hit_seen;
+  logic                                    hit_sent;
+  logic                                    hit_delivered;
+  logic                                    hit_own;
 
   // Way choice on a miss
-  logic                  [NUM_WAYS-1:0] way_used_expired;
-  logic                  [NUM_WAYS-1:0] way_oldest;
-  logic                  [NUM_WAYS-1:0] victim_onehot;
-  logic                                 victim_by_age;
-  dmp_hsr_flags_t                       victim_flags;
+  logic                  [   NUM_WAYS-1:0] way_used_expired;
+  logic                  [   NUM_WAYS-1:0] way_oldest;
+  logic                  [   NUM_WAYS-1:0] victim_onehot;
+  logic                                    victim_by_age;
+  dmp_hsr_flags_t                          victim_flags;
 
   // Decision of each token kind
-  logic                                 head_active;
-  logic                                 head_forward;
-  logic                                 end_hsr_good;
-  logic                                 end_hsr_bad;
-  logic                                 end_prp_good;
-  logic                                 end_i_insert;
-  logic                                 end_i_add;
-  logic                                 head_was_decided;
-  logic                                 end_own;
-  logic                                 end_forward;
-  logic                                 end_deliver;
-  logic                                 end_seen_before;
-  logic                                 sweep_active;
-  logic                                 lookup_active;
-  logic                                 takeback_active;
-  dmp_hsr_flags_t                       takeback_mask;
-  dmp_hsr_flags_t                       hit_set_mask;
-  dmp_hsr_flags_t                       insert_mask;
-  logic                                 victim_leaves;
-  logic                                 victim_waiting;
+  logic                                    head_active;
+  logic                                    head_forward;
+  logic                                    end_hsr_good;
+  logic                                    end_hsr_bad;
+  logic                                    end_prp_good;
+  logic                                    end_i_insert;
+  logic                                    end_i_add;
+  logic                                    head_was_decided;
+  logic                                    end_own;
+  logic                                    end_forward;
+  logic                                    end_deliver;
+  logic                                    end_seen_before;
+  logic                                    sweep_active;
+  logic                                    lookup_active;
+  logic                                    takeback_active;
+  dmp_hsr_flags_t                          takeback_mask;
+  dmp_hsr_flags_t                          hit_set_mask;
+  dmp_hsr_flags_t                          insert_mask;
+  logic                                    victim_leaves;
+  logic                                    victim_waiting;
 
   // Sweep
-  logic                  [NUM_WAYS-1:0] sweep_unique_a;
-  logic                  [NUM_WAYS-1:0] sweep_unique_b;
-  logic                  [NUM_WAYS-1:0] sweep_free;
-  logic                  [NUM_WAYS-1:0] sweep_count_a;
-  logic                  [NUM_WAYS-1:0] sweep_count_b;
+  logic                  [   NUM_WAYS-1:0] sweep_unique_a;
+  logic                  [   NUM_WAYS-1:0] sweep_unique_b;
+  logic                  [   NUM_WAYS-1:0] sweep_free;
+  logic                  [WAY_COUNT_W-1:0] sweep_count_a;
+  logic                  [WAY_COUNT_W-1:0] sweep_count_b;
 
   // Fields that the decision does not need
-  logic                                 unused_inputs;
+  logic                                    unused_inputs;
 
   function automatic logic [NUM_WAYS-1:0] lowest_way(input logic [NUM_WAYS-1:0] ways);
     return ways & (~ways + NUM_WAYS'(1));
+  endfunction
+
+  function automatic logic [WAY_COUNT_W-1:0] count_ways(input logic [NUM_WAYS-1:0] ways);
+    logic [WAY_COUNT_W-1:0] count;
+    count = '0;
+    for (int way = 0; way < NUM_WAYS; way++) count = count + WAY_COUNT_W'(ways[way]);
+    return count;
   endfunction
 
   function automatic dmp_hsr_flags_t flags_of(input dmp_hsr_bucket_t bucket,
@@ -247,7 +254,7 @@ module dmp_hsr_table_decide
   assign takeback_active = end_hsr_bad && head_was_decided && hit;
   assign takeback_mask = (head_set_seen_s2 ? seen_mask : '0) | (head_set_sent_s2 ? sent_mask : '0);
 
-  // Free expired entries, counting at most one entry per LAN a visit
+  // Free every expired entry and count those seen on one LAN only
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
       sweep_unique_a[way] = bucket_view_s2[way].flags.seen_a && !bucket_view_s2[way].flags.seen_b;
@@ -255,10 +262,9 @@ module dmp_hsr_table_decide
     end
   end
 
-  assign sweep_count_a = lowest_way(way_used_expired & sweep_unique_a);
-  assign sweep_count_b = lowest_way(way_used_expired & sweep_unique_b);
-  assign sweep_free = way_used_expired & ~sweep_unique_a & ~sweep_unique_b
-      | sweep_count_a | sweep_count_b;
+  assign sweep_free = way_used_expired;
+  assign sweep_count_a = count_ways(sweep_free & sweep_unique_a);
+  assign sweep_count_b = count_ways(sweep_free & sweep_unique_b);
 
   // Entry that an insert replaces
   assign victim_leaves = lookup_active && !hit && !(|way_free_s2);
@@ -394,14 +400,14 @@ module dmp_hsr_table_decide
       end
     end else begin
       result_s2.seq = '0;
-      result_s2.events.unique_a = sweep_active && |sweep_count_a;
-      result_s2.events.unique_b = sweep_active && |sweep_count_b;
+      result_s2.events.unique_a = sweep_active ? sweep_count_a : '0;
+      result_s2.events.unique_b = sweep_active ? sweep_count_b : '0;
     end
 
     // Count the entry that an insert replaces
     if (victim_leaves) begin
-      result_s2.events.unique_a   = victim_flags.seen_a && !victim_flags.seen_b;
-      result_s2.events.unique_b   = victim_flags.seen_b && !victim_flags.seen_a;
+      result_s2.events.unique_a   = WAY_COUNT_W'(victim_flags.seen_a && !victim_flags.seen_b);
+      result_s2.events.unique_b   = WAY_COUNT_W'(victim_flags.seen_b && !victim_flags.seen_a);
       result_s2.events.live_evict = victim_by_age && victim_waiting;
     end
   end

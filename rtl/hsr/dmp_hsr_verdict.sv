@@ -41,25 +41,26 @@ module dmp_hsr_verdict
   } end_fields_t;
 
   // Holding registers
-  logic         [    NUM_RING-1:0]              head_capture;
-  logic         [    NUM_RING-1:0]              head_release;
-  logic         [    NUM_RING-1:0]              head_hold_valid_q;
-  logic         [    NUM_RING-1:0][ WAIT_W-1:0] head_hold_count_q;
-  head_fields_t [    NUM_RING-1:0]              head_hold_q;
-  head_fields_t                                 head_fields;
+  logic         [    NUM_RING-1:0]                  head_capture;
+  logic         [    NUM_RING-1:0]                  head_release;
+  logic         [    NUM_RING-1:0]                  head_hold_valid_q;
+  logic         [    NUM_RING-1:0][     WAIT_W-1:0] head_hold_count_q;
+  head_fields_t [    NUM_RING-1:0]                  head_hold_q;
+  head_fields_t                                     head_fields;
 
-  logic         [    NUM_TAPS-1:0]              end_capture;
-  logic         [    NUM_TAPS-1:0]              end_release;
-  logic         [    NUM_TAPS-1:0]              end_hold_valid_q;
-  logic         [    NUM_TAPS-1:0][ WAIT_W-1:0] end_hold_count_q;
-  end_fields_t  [    NUM_TAPS-1:0]              end_hold_q;
-  end_fields_t                                  end_fields;
+  logic         [    NUM_TAPS-1:0]                  end_capture;
+  logic         [    NUM_TAPS-1:0]                  end_release;
+  logic         [    NUM_TAPS-1:0]                  end_hold_valid_q;
+  logic         [    NUM_TAPS-1:0][     WAIT_W-1:0] end_hold_count_q;
+  end_fields_t  [    NUM_TAPS-1:0]                  end_hold_q;
+  end_fields_t                                      end_fields;
 
   // Counter events
-  logic                                         result_valid;
-  logic                                         result_end;
-  logic         [NUM_COUNTERS-1:0]              count_event;
-  logic         [NUM_COUNTERS-1:0][COUNT_W-1:0] count_q;
+  logic                                             result_valid;
+  logic                                             result_end;
+  logic         [NUM_COUNTERS-1:0]                  count_event;
+  logic         [NUM_COUNTERS-1:0][WAY_COUNT_W-1:0] count_step;
+  logic         [NUM_COUNTERS-1:0][    COUNT_W-1:0] count_q;
 
 
   // Decode the result lane
@@ -217,14 +218,23 @@ module dmp_hsr_verdict
     count_event[CNT_OWN_RX_B] = end_capture[PORT_B] && table_verdict_result_s3.events.own_rx;
 
     // Table events of any token, the maintenance token included
-    count_event[CNT_UNIQUE_A] = result_valid && table_verdict_result_s3.events.unique_a;
-    count_event[CNT_UNIQUE_B] = result_valid && table_verdict_result_s3.events.unique_b;
+    count_event[CNT_UNIQUE_A] = result_valid && (table_verdict_result_s3.events.unique_a != '0);
+    count_event[CNT_UNIQUE_B] = result_valid && (table_verdict_result_s3.events.unique_b != '0);
     count_event[CNT_LIVE_EVICT] = result_valid && table_verdict_result_s3.events.live_evict;
 
     // Descriptors lost to the tap rule
     count_event[CNT_OVERRUN_A] = parser_units_overrun[PORT_A];
     count_event[CNT_OVERRUN_B] = parser_units_overrun[PORT_B];
     count_event[CNT_OVERRUN_I] = parser_units_overrun[PORT_I];
+  end
+
+  // Step by one, except the unique counters, which take every entry that a sweep frees
+  always_comb begin
+    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+      count_step[counter] = WAY_COUNT_W'(1);
+    end
+    count_step[CNT_UNIQUE_A] = table_verdict_result_s3.events.unique_a;
+    count_step[CNT_UNIQUE_B] = table_verdict_result_s3.events.unique_b;
   end
 
   // Count, a clear wins over an event of the same cycle
@@ -235,7 +245,7 @@ module dmp_hsr_verdict
       end else if (regs_verdict_count_clear) begin
         count_q[counter] <= '0;
       end else if (count_event[counter]) begin
-        count_q[counter] <= count_q[counter] + 1'b1;
+        count_q[counter] <= count_q[counter] + COUNT_W'(count_step[counter]);
       end
     end
   end

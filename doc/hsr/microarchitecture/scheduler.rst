@@ -101,10 +101,13 @@ Maintenance slot
 ----------------
 
 A maintenance token is issued in every period, from the cycle ready rises.
-If ``regs_sched_read_valid`` is high in the cycle before the slot, the token
-carries ``host_read`` = 1 with the requested bucket and
-``sched_regs_read_taken`` is high in that cycle. A read that arrives later
-waits for the next period, at most 12 cycles.
+If ``regs_sched_read_valid`` is high in the cycle before the slot and the
+previous maintenance token carried no read, the token carries
+``host_read`` = 1 with the requested bucket and ``sched_regs_read_taken`` is
+high in that cycle. Otherwise the token is a sweep step. The flop
+``maint_read_q`` remembers whether the last maintenance token carried a read,
+so the sweeper gets at least every second slot, and a read waits at most two
+periods.
 
 Checks
 ------
@@ -114,9 +117,10 @@ keeps its own slot position and pending descriptors and asserts that every
 token sits in the position of its kind, that every descriptor leaves in the
 first slot of its kind at or after t + 4 with the matching ``slot_wait`` (0 to
 11), its descriptor and its ``head_done`` and ``frame_ended``, that no
-descriptor arrives while its pending register is held, and that the
+descriptor arrives while its pending register is held, that the
 maintenance token comes in every period and carries the host read that was
-taken.
+taken, and that a waiting read is taken in every maintenance slot that does
+not follow a read.
 
 The SymbiYosys job ``dv/formal/dmp_hsr_slots.sby`` proves the scheduler and
 ``dmp_hsr_verdict`` together, with the table replaced by a three-cycle delay

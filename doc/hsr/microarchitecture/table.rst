@@ -171,16 +171,14 @@ the Murphi models of the table pass (see :doc:`../model_checking`).
 Events
 ~~~~~~
 
-The ``events`` field of the result carries one bit per counter event.
+The ``events`` field of the result carries one bit per counter event,
+except ``unique_a`` and ``unique_b``, which are counts of 0 to 5.
 ``unique_a``, ``unique_b`` and ``live_evict`` can come with any token that
 inserts (head, end and interlink tokens) and with sweep tokens, whose
-results are valid with kind ``KIND_MAINT``. Because each event is one bit,
-a sweep frees every expired entry of its bucket that counts nothing, but at
-most one entry that counts ``unique_a`` and one that counts ``unique_b``,
-the lowest ways first. The others stay expired in the bucket, which treats
-them as absent, until a later visit or an insert takes them, so every such
-entry is still counted once. Each is freed within five visits (768 us),
-far inside the stamp range.
+results are valid with kind ``KIND_MAINT``. An insert counts at most one
+leaving entry. A sweep frees every expired entry of its bucket in one
+write-back and counts each entry seen on one LAN only, so one sweep result
+can carry up to five in the two counts together.
 
 Initialization and flush
 ------------------------
@@ -217,8 +215,11 @@ read with a reference of the table written from the interface
 specification. The bound checker ``dmp_hsr_dup_table_checker`` keeps a
 shadow of the table and asserts that every decision sees the bucket that
 the earlier tokens left, one RAM access per cycle with reads even and
-write-backs odd, no token before ``ready``, and that the initialization
-pass and the flush keep tokens out of the table. Run the tests with:
+write-backs odd, no token before ``ready``, that the initialization
+pass and the flush keep tokens out of the table, and that the sweeper takes
+at least every second maintenance slot and visits every bucket within
+2 x ``BUCKETS`` maintenance slots (``a_sweep_every_second_slot`` and
+``a_bucket_visit_bound``). Run the tests with:
 
 .. code-block:: sh
 
@@ -256,7 +257,8 @@ pass and the flush keep tokens out of the table. Run the tests with:
        swept after its head token
    * - ``table_sweep``
      - Sweeper frees expired entries and counts ``unique_a`` and
-       ``unique_b``
+       ``unique_b``, with a bucket of five entries seen on one LAN only
+       that one visit empties
    * - ``table_takeback``
      - MAC error and bad tag after a forwarding head token, with a correct
        and a corrupted SeqNr, followed by the real frame

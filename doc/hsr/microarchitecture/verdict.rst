@@ -34,8 +34,10 @@ Counters
 
 Every counter is 32 bits wide, wraps, and counts in the cycle of the result,
 except the overrun counters, which count ``parser_units_overrun`` in its own
-cycle. A result comes at most once per cycle, so no counter steps by more than
-one. ``regs_verdict_count_clear`` sets every counter to 0, and an event of the
+cycle. A result comes at most once per cycle, so a counter steps by at most
+one, except ``CntUniqueA`` and ``CntUniqueB``, which add the counts
+``events.unique_a`` and ``events.unique_b`` of a sweep result (up to five).
+``regs_verdict_count_clear`` sets every counter to 0, and an event of the
 same cycle is lost.
 
 .. list-table::
@@ -65,8 +67,8 @@ same cycle is lost.
      - End result of that port with ``events.wrong_lan``
    * - 11, 12
      - ``CntUniqueA``, ``B``
-     - Any result with ``events.unique_a`` or ``events.unique_b``, the
-       maintenance token included
+     - The count ``events.unique_a`` or ``events.unique_b`` of any result,
+       the maintenance token included
    * - 13, 14
      - ``CntDuplicateA``, ``B``
      - End result of that port with ``events.duplicate``
@@ -95,7 +97,8 @@ Checks
 records every result with the cycle its verdict is due, r + 13 - w, and
 asserts that each lane shows a verdict exactly in those cycles, with the
 result's fields, and is 0 otherwise. It also asserts that no lane holds a
-third result, that every counter holds, steps by one or clears after a clear,
+third result, that every counter holds, steps by one or clears after a clear
+(the unique counters step by exactly the result's count),
 that an overrun pulse is counted and that the live-evict pulse follows the
 result. The latency of the scheduler and this unit together is proved by the
 SymbiYosys job described with the scheduler.

@@ -31,14 +31,25 @@ module dmp_hsr_dup_table_checker
     input logic            [ NUM_WAYS-1:0] way_expired_s2,
     input logic                            bucket_write_s2,
     input dmp_hsr_bucket_t                 bucket_next_s2,
-    input logic                            host_read_s2
+    input logic                            host_read_s2,
+    input logic                            sweep_step_s0,
+    input logic            [ADDRESS_W-1:0] sweep_address
 );
+
+  // The sweeper visits every bucket within this many maintenance slots
+  localparam int unsigned VISIT_BOUND = 2 * BUCKETS;
 
   dmp_hsr_bucket_t                shadow_q          [BUCKETS];
   logic            [ BUCKETS-1:0] shadow_known_q;
   logic                           slot_odd_q;
   logic            [NUM_WAYS-1:0] way_live_s2;
   logic                           next_free_zero_s2;
+  logic                           maint_token;
+  logic                           maint_read_q;
+  int unsigned                    maint_count_q;
+  int unsigned                    visit_count_q     [BUCKETS];
+  logic            [ BUCKETS-1:0] visited_q;
+  int unsigned                    visit_gap;
 
   // Track the slot phase from ready
   always_ff @(posedge clk or negedge rst_n) begin
@@ -65,6 +76,28 @@ module dmp_hsr_dup_table_checker
 
   assign way_live_s2 = way_match_s2 & ~way_free_s2 & ~way_expired_s2;
 
+  // Count maintenance slots and note the slot of each sweep visit
+  assign maint_token = sched_table_token_s0.valid && sched_table_token_s0.kind == KIND_MAINT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_read_q  <= 1'b0;
+      maint_count_q <= 0;
+      visited_q     <= '0;
+    end else if (maint_token) begin
+      maint_read_q  <= sched_table_token_s0.host_read;
+      maint_count_q <= maint_count_q + 1;
+      if (sweep_step_s0) visited_q[sweep_address] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_step_s0) visit_count_q[sweep_address] <= maint_count_q;
+  end
+
+  assign visit_gap = visited_q[sweep_address] ? maint_count_q - visit_count_q[sweep_address]
+      : maint_count_q + 1;
+
   always_comb begin
     next_free_zero_s2 = 1'b1;
     for (int way = 0; way < NUM_WAYS; way++) begin
@@ -79,6 +112,15 @@ module dmp_hsr_dup_table_checker
 
   a_token_even :
   assert property (@(posedge clk) disable iff (!rst_n) sched_table_token_s0.valid |-> !slot_odd_q);
+
+  // The sweeper takes at least every second maintenance slot, so it visits every bucket
+  // within two slots per bucket
+  a_sweep_every_second_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_token && sched_table_token_s0.host_read |-> !maint_read_q);
+
+  a_bucket_visit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_step_s0 |-> visit_gap <= VISIT_BOUND);
 
   // One RAM access per cycle, reads even and write-backs odd
   a_read_alone :
@@ -179,5 +221,7 @@ bind dmp_hsr_dup_table dmp_hsr_dup_table_checker #(
     .way_expired_s2         (way_expired_s2),
     .bucket_write_s2        (bucket_write_s2),
     .bucket_next_s2         (bucket_next_s2),
-    .host_read_s2           (host_read_s2)
+    .host_read_s2           (host_read_s2),
+    .sweep_step_s0          (sweep_step_s0),
+    .sweep_address          (sweep_address)
 );

@@ -45,6 +45,7 @@ module dmp_hsr_scheduler_checker
   logic                                          due_head_done_q;
   logic                                          due_frame_ended_q;
   logic                                          due_maint_q;
+  logic                                          maint_read_q;
   logic                                          taken_q;
   logic              [ BUCKET_W-1:0]             taken_bucket_q;
 
@@ -144,6 +145,7 @@ module dmp_hsr_scheduler_checker
       due_maint_q       <= 1'b0;
       taken_q           <= 1'b0;
       taken_bucket_q    <= '0;
+      maint_read_q      <= 1'b0;
     end else begin
       due_q             <= lane_due;
       due_wait_q        <= '0;
@@ -170,6 +172,9 @@ module dmp_hsr_scheduler_checker
       due_maint_q    <= table_units_ready && (32'(next_position) == MAINT_POSITION);
       taken_q        <= sched_regs_read_taken;
       taken_bucket_q <= regs_sched_read_bucket;
+      if (table_units_ready && (32'(next_position) == MAINT_POSITION)) begin
+        maint_read_q <= sched_regs_read_taken;
+      end
     end
   end
 
@@ -244,10 +249,14 @@ module dmp_hsr_scheduler_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_regs_read_taken |-> regs_sched_read_valid);
 
+  // A read takes its maintenance slot unless the slot before carried a read
   a_taken_in_maint :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_sched_read_valid && table_units_ready && (32'(next_position) == MAINT_POSITION)
-      |-> sched_regs_read_taken);
+      && !maint_read_q |-> sched_regs_read_taken);
+
+  a_sweep_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_regs_read_taken |-> !maint_read_q);
 
   a_host_read_token :
   assert property (@(posedge clk) disable iff (!rst_n)

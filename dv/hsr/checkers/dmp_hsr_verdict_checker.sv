@@ -56,6 +56,8 @@ module dmp_hsr_verdict_checker
   logic                                                  clear_last_q;
   logic                                                  started_q;
   logic            [NUM_COUNTERS-1:0]                    counter_step_ok;
+  logic            [ WAY_COUNT_W-1:0]                    unique_a_last_q;
+  logic            [ WAY_COUNT_W-1:0]                    unique_b_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,16 +166,20 @@ module dmp_hsr_verdict_checker
         !lane_valid[lane] |-> lane_fields[lane] == '0);
   end
 
-  // Counters hold, step by one or clear
+  // Counters hold, step by one or clear, and the unique counters take the whole count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q       <= 1'b0;
       clear_last_q    <= 1'b0;
       counters_last_q <= '0;
+      unique_a_last_q <= '0;
+      unique_b_last_q <= '0;
     end else begin
-      started_q       <= 1'b1;
-      clear_last_q    <= regs_verdict_count_clear;
+      started_q <= 1'b1;
+      clear_last_q <= regs_verdict_count_clear;
       counters_last_q <= verdict_regs_counters;
+      unique_a_last_q <= table_verdict_result_s3.valid ? table_verdict_result_s3.events.unique_a : '0;
+      unique_b_last_q <= table_verdict_result_s3.valid ? table_verdict_result_s3.events.unique_b : '0;
     end
   end
 
@@ -182,6 +188,12 @@ module dmp_hsr_verdict_checker
       counter_step_ok[counter] = clear_last_q ? (verdict_regs_counters[counter] == '0)
           : ((verdict_regs_counters[counter] == counters_last_q[counter])
               || (verdict_regs_counters[counter] == counters_last_q[counter] + 1'b1));
+    end
+    if (!clear_last_q) begin
+      counter_step_ok[CNT_UNIQUE_A] = verdict_regs_counters[CNT_UNIQUE_A]
+          == counters_last_q[CNT_UNIQUE_A] + COUNT_W'(unique_a_last_q);
+      counter_step_ok[CNT_UNIQUE_B] = verdict_regs_counters[CNT_UNIQUE_B]
+          == counters_last_q[CNT_UNIQUE_B] + COUNT_W'(unique_b_last_q);
     end
   end
 

@@ -311,16 +311,16 @@ package dmp_hsr_model_pkg;
     bit flush_active;
     longint flush_cycle;
 
-    // Host table read, with the two maintenance slots that can carry it
+    // Host table read and the maintenance slot that carries it
     bit read_pending;
     bit read_done_once;
     int read_bucket;
     longint read_cycle;
-    longint read_slot[2];
-    int read_slots;
-    int read_taken;
-    dmp_hsr_model_entry_t read_data[2][NUM_WAYS];
+    longint read_slot;
+    bit read_carried;
+    dmp_hsr_model_entry_t read_data[NUM_WAYS];
     int last_read_bucket;
+    longint last_read_slot;
 
     // Taps
     dmp_hsr_model_frame current[NUM_TAPS];
@@ -399,10 +399,11 @@ package dmp_hsr_model_pkg;
       flush_cycle = -10000;
       read_pending = 1'b0;
       read_done_once = 1'b0;
-      read_slots = 0;
-      read_taken = 0;
+      read_slot = -1000;
+      read_carried = 1'b0;
       read_cycle = -1000;
       last_read_bucket = 0;
+      last_read_slot = -1000;
       foreach (current[p]) current[p] = null;
       foreach (last_head_beat[p]) last_head_beat[p] = -1000;
       foreach (last_end_beat[p]) last_end_beat[p] = -1000;
@@ -666,44 +667,33 @@ package dmp_hsr_model_pkg;
     endfunction
 
     function void maintenance(longint cycle);
-      bit carried = 1'b0;
-
       // A host read takes the slot from the sweeper
-      if (read_pending && read_taken < read_slots && cycle == read_slot[read_taken]) begin
-        for (int w = 0; w < NUM_WAYS; w++) read_data[read_taken][w] = table_data[read_bucket][w];
+      if (read_pending && cycle == read_slot) begin
+        for (int w = 0; w < NUM_WAYS; w++) read_data[w] = table_data[read_bucket][w];
         if (bucket_decided.exists(read_bucket) && cycle - bucket_decided[read_bucket] < PERIOD)
           cover_hits["host read of a bucket decided in the same period"]++;
-        read_taken++;
-        carried = read_taken == 1;
-        if (read_taken == read_slots) begin
-          read_pending   = 1'b0;
-          read_done_once = 1'b1;
-          irq_set(IRQ_READ_DONE, cycle);
-        end
+        read_carried   = 1'b1;
+        read_pending   = 1'b0;
+        read_done_once = 1'b1;
+        last_read_slot = cycle;
+        irq_set(IRQ_READ_DONE, cycle);
+        return;
       end
-      if (carried) return;
 
-      // Sweep one bucket. Of the entries seen on one LAN only, a visit frees the lowest
-      // way of each LAN and leaves the others for a later visit.
+      // Sweep one bucket, freeing and counting every expired entry
       if (!flushing(cycle)) begin
-        bit freed_a = 1'b0;
-        bit freed_b = 1'b0;
+        int one_lan = 0;
         for (int w = 0; w < NUM_WAYS; w++) begin
           dmp_hsr_flags_t flags = table_data[sweep_bucket][w].flags;
-          bit only_a = flags.seen_a && !flags.seen_b;
-          bit only_b = flags.seen_b && !flags.seen_a;
           if (!expired(table_data[sweep_bucket][w], cycle)) continue;
-          if ((only_a && freed_a) || (only_b && freed_b)) begin
-            cover_hits["sweep leaves a one-LAN entry for a later visit"]++;
-            continue;
-          end
-          freed_a |= only_a;
-          freed_b |= only_b;
+          if (flags.seen_a != flags.seen_b) one_lan++;
           leave(table_data[sweep_bucket][w], cycle, $sformatf("sweep %0d", sweep_bucket));
           table_data[sweep_bucket][w].flags = '0;
           sweeps_freed++;
           cover_hits["sweep frees an entry"]++;
         end
+        if (one_lan > 1) cover_hits["sweep counts several one-LAN entries"]++;
+        if (one_lan == NUM_WAYS) cover_hits["sweep counts a full bucket of one-LAN entries"]++;
         sweep_visits++;
       end
       sweep_bucket = (sweep_bucket + 1) % NUM_BUCKETS;
@@ -1123,11 +1113,9 @@ package dmp_hsr_model_pkg;
     endfunction
 
     function int read_busy(longint cycle);
-      longint last_slot;
-      if (read_cycle < 0 || (read_slots == 0)) return 0;
-      last_slot = read_slot[read_slots-1];
-      if (cycle > last_slot + 8) return 0;
-      if (cycle > read_cycle + 1 && cycle <= read_slot[0]) return 1;
+      if (read_cycle < 0) return 0;
+      if (cycle > read_slot + 8) return 0;
+      if (cycle > read_cycle + 1 && cycle <= read_slot) return 1;
       return -1;
     endfunction
 
@@ -1244,42 +1232,30 @@ package dmp_hsr_model_pkg;
                               output bit [APB_DATA_W-1:0] value, output bit [APB_DATA_W-1:0] known);
       int way = int'(offset >> 4);
       int word = int'(offset[3:2]);
-      bit [APB_DATA_W-1:0] first_value;
-      bit [APB_DATA_W-1:0] first_known;
+      dmp_hsr_model_entry_t entry = read_data[way];
+      bit [APB_DATA_W-1:0] word_known = '0;
       value = '0;
       known = ~table_field_mask(word);
-      if (read_taken == 0) return;
-      for (int s = 0; s < read_taken; s++) begin
-        bit [APB_DATA_W-1:0] word_value = '0;
-        bit [APB_DATA_W-1:0] word_known = '0;
-        dmp_hsr_model_entry_t entry = read_data[s][way];
-        case (word)
-          0: begin
-            word_value = entry.tag[31:0];
-            word_known = entry_free(entry) ? '0 : '1;
-          end
-          1: begin
-            word_value[TAG_W-33:0] = entry.tag[TAG_W-1:32];
-            word_known = entry_free(entry) ? '0 : '1;
-          end
-          2: begin
-            word_value[5:0] = entry.flags;
-            word_known = '1;
-          end
-          default: begin
-            word_value[AGE_W-1:0] = entry.age;
-            word_known = entry_free(entry) ? '0 : '1;
-          end
-        endcase
-        if (s == 0) begin
-          first_value = word_value;
-          first_known = word_known;
-        end else begin
-          first_known &= word_known & ~(first_value ^ word_value);
+      if (!read_carried) return;
+      case (word)
+        0: begin
+          value = entry.tag[31:0];
+          word_known = entry_free(entry) ? '0 : '1;
         end
-      end
-      value = first_value;
-      known = first_known | ~table_field_mask(word);
+        1: begin
+          value[TAG_W-33:0] = entry.tag[TAG_W-1:32];
+          word_known = entry_free(entry) ? '0 : '1;
+        end
+        2: begin
+          value[5:0] = entry.flags;
+          word_known = '1;
+        end
+        default: begin
+          value[AGE_W-1:0] = entry.age;
+          word_known = entry_free(entry) ? '0 : '1;
+        end
+      endcase
+      known = word_known | ~table_field_mask(word);
     endfunction
 
     // Apply an access that completed, with the error that the block gave where the
@@ -1336,21 +1312,21 @@ package dmp_hsr_model_pkg;
       endcase
     endfunction
 
-    // A read takes the next maintenance slot, or the one after when the next comes too
-    // close to the write for the register stage to reach the scheduler
+    // A read is taken in the cycle before its maintenance slot, so the slot must come at
+    // least two cycles after the write. The sweeper keeps the slot after one that carried
+    // a read.
     function void start_read(longint cycle, int bucket);
-      longint first = slot_of(KIND_MAINT, cycle + 1);
+      longint slot = slot_of(KIND_MAINT, cycle + 2);
+      if (slot == last_read_slot + PERIOD) begin
+        slot += PERIOD;
+        cover_hits["host read waits for a sweep"]++;
+      end
       read_pending = 1'b1;
       read_bucket = bucket;
       last_read_bucket = bucket;
       read_cycle = cycle;
-      read_taken = 0;
-      read_slot[0] = first;
-      read_slots = 1;
-      if (first - cycle <= 3) begin
-        read_slot[1] = first + PERIOD;
-        read_slots   = 2;
-      end
+      read_carried = 1'b0;
+      read_slot = slot;
     endfunction
 
     function void start_flush(longint cycle);

@@ -21,7 +21,7 @@ class dmp_hsr_coverage;
   localparam int TABLE_INSERT_EVICT = 2;
   localparam int TABLE_LIVE_EVICT = 3;
   localparam int TABLE_SWEEP_FREE = 4;
-  localparam int TABLE_SWEEP_LATER = 5;
+  localparam int TABLE_SWEEP_SEVERAL = 5;
   localparam int TABLE_READ_DECIDED = 6;
   localparam int TABLE_FLUSH = 7;
 
@@ -113,7 +113,7 @@ class dmp_hsr_coverage;
       bins insert_evict = {TABLE_INSERT_EVICT};
       bins live_evict = {TABLE_LIVE_EVICT};
       bins sweep_free = {TABLE_SWEEP_FREE};
-      bins sweep_later = {TABLE_SWEEP_LATER};
+      bins sweep_several = {TABLE_SWEEP_SEVERAL};
       bins read_decided = {TABLE_READ_DECIDED};
       bins flush = {TABLE_FLUSH};
     }
@@ -190,7 +190,7 @@ class dmp_hsr_coverage;
     point("insert by eviction", GROUP_TABLE, TABLE_INSERT_EVICT);
     point("live eviction", GROUP_TABLE, TABLE_LIVE_EVICT);
     point("sweep frees an entry", GROUP_TABLE, TABLE_SWEEP_FREE);
-    point("sweep leaves a one-LAN entry for a later visit", GROUP_TABLE, TABLE_SWEEP_LATER);
+    point("sweep counts several one-LAN entries", GROUP_TABLE, TABLE_SWEEP_SEVERAL);
     point("host read of a bucket decided in the same period", GROUP_TABLE, TABLE_READ_DECIDED);
     point("flush", GROUP_TABLE, TABLE_FLUSH);
     point("take-back leaves the entry free", GROUP_TAKE_BACK, TAKE_BACK_FREE);

@@ -20,6 +20,18 @@ class hsr_top_sweeper extends dmp_hsr_top_test;
     progress($sformatf("CntUniqueA %0d, model %0d", data, env.model.counters[CNT_UNIQUE_A]));
   endtask
 
+  task read_unique_both(output bit [31:0] unique_a, output bit [31:0] unique_b);
+    env.host.read(REG_COUNTERS + 12'(4 * CNT_UNIQUE_A), unique_a);
+    env.host.read(REG_COUNTERS + 12'(4 * CNT_UNIQUE_B), unique_b);
+    progress($sformatf(
+             "CntUniqueA %0d, CntUniqueB %0d, model %0d and %0d",
+             unique_a,
+             unique_b,
+             env.model.counters[CNT_UNIQUE_A],
+             env.model.counters[CNT_UNIQUE_B]
+             ));
+  endtask
+
   task body();
     longint ready;
     longint maint;
@@ -27,7 +39,10 @@ class hsr_top_sweeper extends dmp_hsr_top_test;
     bit [15:0] seq;
     int bucket;
     bit [31:0] data;
-    longint visits;
+    bit [31:0] before_a;
+    bit [31:0] before_b;
+    bit [31:0] after_a;
+    bit [31:0] after_b;
 
     env.reset(8);
     env.wait_ready();
@@ -44,7 +59,7 @@ class hsr_top_sweeper extends dmp_hsr_top_test;
     insert(6, 626, ready + 1000);
     insert(2, 800, ready + 5000);
 
-    // Buckets of two entries each, swept next to tokens of other buckets
+    // Buckets of two entries each, swept in one visit next to tokens of other buckets
     for (int j = 0; j < 5; j++) begin
       insert(10 + 2 * j, 700 + 10 * j, ready + 1100 + 160 * j);
       insert(11 + 2 * j, 700 + 10 * j, ready + 1180 + 160 * j);
@@ -88,12 +103,37 @@ class hsr_top_sweeper extends dmp_hsr_top_test;
     env.read_bucket(600);
     env.read_bucket(800);
 
-    // Each bucket of two entries seen on A only kept its second entry for the next visit
-    visits = env.model.sweep_visits + NUM_BUCKETS - env.model.sweep_bucket + 745;
-    while (env.model.sweep_visits < visits) env.wait_cycles(100);
-    for (int j = 0; j < 5; j++) env.read_bucket(700 + 10 * j);
-    env.require_cover('{"sweep leaves a one-LAN entry for a later visit"});
-    progress("entries seen on one LAN swept one per LAN and visit");
+    // Fill a bucket with five entries seen on one LAN only, three on A and two on B
+    bucket = (env.model.sweep_bucket + 600) % NUM_BUCKETS;
+    for (int j = 0; j < NUM_WAYS; j++) begin
+      bit [47:0] source = node(80 + j);
+      void'(env.send(
+          j < 3 ? PORT_A : PORT_B, hsr(source, dmp_hsr_seq_in_bucket(source, 6'(j), 10'(bucket)))
+      ));
+      env.wait_verdicts();
+    end
+    env.read_bucket(bucket);
+
+    // Read the counters just before and just after the visit, and again once the
+    // monitor predicts them
+    while (env.model.sweep_bucket != bucket) env.wait_cycles(1);
+    env.wait_cycles(5);
+    read_unique_both(before_a, before_b);
+    while (env.model.sweep_bucket != (bucket + 1) % NUM_BUCKETS) env.wait_cycles(1);
+    env.wait_cycles(5);
+    read_unique_both(after_a, after_b);
+    if (after_a - before_a != 3 || after_b - before_b != 2)
+      dmp_hsr_report::error(env.cycle(), $sformatf(
+                            "visit of bucket %0d counted %0d on A and %0d on B, expected 3 and 2",
+                            bucket,
+                            after_a - before_a,
+                            after_b - before_b
+                            ));
+    env.wait_cycles(60);
+    read_unique_both(after_a, after_b);
+    env.read_bucket(bucket);
+    env.require_cover('{"sweep counts a full bucket of one-LAN entries"});
+    progress($sformatf("bucket %0d of five one-LAN entries swept in one visit", bucket));
 
     // A host read holds the entry that an end token of I inserted in the slot just before
     env.host.write(REG_FORGET_TIME, 32'(FORGET_TIME_RESET));

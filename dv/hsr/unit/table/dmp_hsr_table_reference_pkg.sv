@@ -109,8 +109,8 @@ package dmp_hsr_table_reference_pkg;
     // Count an entry that leaves the table
     function void count_leaving(ref_entry_t entry, bit live_eviction, bit prp);
       bit waiting;
-      if (entry.seen_a && !entry.seen_b) events.unique_a = 1;
-      if (entry.seen_b && !entry.seen_a) events.unique_b = 1;
+      if (entry.seen_a && !entry.seen_b) events.unique_a++;
+      if (entry.seen_b && !entry.seen_a) events.unique_b++;
       waiting = prp ? (entry.seen_a != entry.seen_b) : !(entry.seen_a && entry.seen_b);
       if (live_eviction && waiting) events.live_evict = 1;
     endfunction
@@ -226,8 +226,6 @@ package dmp_hsr_table_reference_pkg;
       bit                       deliver;
       bit                       seen_before;
       bit                [15:0] seq;
-      bit                       counted_a;
-      bit                       counted_b;
 
       now_stamp = 16'((cycle - ready_cycle) / STAMP_UNIT);
       events = '0;
@@ -410,30 +408,19 @@ package dmp_hsr_table_reference_pkg;
           end else begin
             bucket = sweep_next;
             sweep_next = (sweep_next + 1) % buckets;
-            counted_a = 0;
-            counted_b = 0;
             if (cycle > flush_last_cycle) begin
               for (way = 0; way < WAYS; way++) begin
                 if (table_entries[bucket][way].used && expired(table_entries[bucket][way])) begin
                   if (table_entries[bucket][way].seen_a && !table_entries[bucket][way].seen_b) begin
-                    if (!counted_a) begin
-                      counted_a = 1;
-                      table_entries[bucket][way] = '{default: 0};
-                    end
-                  end else if (table_entries[bucket][way].seen_b
-                      && !table_entries[bucket][way].seen_a) begin
-                    if (!counted_b) begin
-                      counted_b = 1;
-                      table_entries[bucket][way] = '{default: 0};
-                    end
-                  end else begin
-                    table_entries[bucket][way] = '{default: 0};
+                    events.unique_a++;
                   end
+                  if (table_entries[bucket][way].seen_b && !table_entries[bucket][way].seen_a) begin
+                    events.unique_b++;
+                  end
+                  table_entries[bucket][way] = '{default: 0};
                 end
               end
             end
-            events.unique_a = counted_a;
-            events.unique_b = counted_b;
           end
         end
       endcase

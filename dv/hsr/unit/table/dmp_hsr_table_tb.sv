@@ -114,6 +114,7 @@ module dmp_hsr_table_tb;
   longint                        seq_write_at;
   bit                     [15:0] seq_write_value;
   key_t                          own_keys         [ $];
+  bit                            maint_read_last;
 
   // Statistics
   int unsigned                   tokens_issued;
@@ -293,7 +294,9 @@ module dmp_hsr_table_tb;
       token.slot_wait = '0;
       token.head_done = 1'b0;
       token.frame_ended = 1'b0;
-      token.host_read = host_reads.size() != 0 && host_reads[0].ready_cycle <= cycle;
+      token.host_read = host_reads.size() != 0 && host_reads[0].ready_cycle <= cycle
+          && !maint_read_last;
+      maint_read_last = token.host_read;
       if (token.host_read) begin
         token.host_bucket = 10'(host_reads.pop_front().bucket);
         id = read_ids.pop_front();
@@ -482,6 +485,7 @@ module dmp_hsr_table_tb;
     reference.forget_time = regs_units_config.forget_time;
     reference.untagged_deliver = regs_units_config.untagged_deliver;
     ready_seen = 0;
+    maint_read_last = 0;
     flush_at = -1;
     seq_write_at = -1;
     parity = '{default: 0};

@@ -597,11 +597,14 @@ endtask
 // The sweeper frees expired entries and counts those seen on one LAN
 task automatic test_sweep();
   int unsigned     bucket;
-  key_t            keys     [$];
-  int              end_ids  [$];
+  int unsigned     full_bucket;
+  key_t            keys        [$];
+  int              end_ids     [$];
   int              first_id;
   int              unique_a;
   int              unique_b;
+  int              visit_a;
+  int              visit_b;
   dmp_hsr_bucket_t data;
   frame_t          frame;
   int              head_id;
@@ -622,21 +625,46 @@ task automatic test_sweep();
   frame.hsr_tagged = 0;
   frame.with_head = 0;
   run_frame(frame, head_id, end_id);
+
+  // Fill a second bucket with five entries seen on one LAN only, three on A and two on B
+  full_bucket = (bucket + BUCKETS / 2) % BUCKETS;
+  fill_bucket(full_bucket, MODE_PRP, 0, 3, 0, 320, end_ids, keys);
+  for (int index = 0; index < 2; index++) begin
+    frame =
+        default_frame(1, key_in_bucket(48'h0500_0000_0010 + 48'(index), full_bucket, 6'(index)));
+    frame.mode = MODE_PRP;
+    frame.hsr_tagged = 0;
+    frame.with_head = 0;
+    run_frame(frame, head_id, end_id);
+  end
   $display("cycle %0d: entries in place, waiting for the sweeper", cycle);
   wait_cycles(4 * BUCKETS * 12 + int'(2 * UNIT));
   wait_idle();
+
+  // Sum the sweep counts, and find the largest count of one visit
   unique_a = 0;
   unique_b = 0;
+  visit_a  = 0;
+  visit_b  = 0;
   foreach (dut_results[id]) begin
     if (id >= first_id && dut_results[id].kind == KIND_MAINT) begin
       unique_a += dut_results[id].events.unique_a;
       unique_b += dut_results[id].events.unique_b;
+      if (dut_results[id].events.unique_a + dut_results[id].events.unique_b > visit_a + visit_b)
+      begin
+        visit_a = dut_results[id].events.unique_a;
+        visit_b = dut_results[id].events.unique_b;
+      end
     end
   end
-  $display("cycle %0d: sweeper counted unique A %0d, unique B %0d", cycle, unique_a, unique_b);
-  check(unique_a == 4 && unique_b == 1, "sweeper counts every entry seen on one LAN");
+  $display("cycle %0d: sweeper counted unique A %0d, unique B %0d, at most A %0d and B %0d a visit",
+           cycle, unique_a, unique_b, visit_a, visit_b);
+  check(unique_a == 7 && unique_b == 3, "sweeper counts every entry seen on one LAN");
+  check(visit_a == 3 && visit_b == 2, "one visit counts all five entries of a bucket");
   read_bucket(bucket, data);
   check(data == '0, "swept bucket is empty");
+  read_bucket(full_bucket, data);
+  check(data == '0, "full bucket is empty after one visit");
   set_config(FORGET_TIME_RESET, 0);
 endtask
 
