@@ -10,7 +10,9 @@ level) against a value worked out by hand from the specification, and checks
 that the model agrees with that value too.
 
 The bench is ``dv/benches/corner.f`` with the top module ``tb_corner``. Its
-tests are listed in ``dv/tests/regression_corner.txt``.
+tests are listed in ``dv/tests/regression_corner.txt``. The clock, the
+interface and the DUT instance come from ``dv/tb/dmp_tb_dut.svh``, which the
+top-level bench includes as well.
 
 IED publisher models
 --------------------

@@ -3,7 +3,7 @@
 Durant-MAP is an 8-port GOOSE subscription match-action block for a 1 Gb/s
 substation process-bus switch. It watches the receive taps of eight switch
 ports and gives every frame one verdict (forward, drop or copy to host, with a
-reason code and the frame's timestamp) exactly 21 cycles after the frame's
+reason code and the frame's timestamp) exactly 22 cycles after the frame's
 last beat. It holds 1,024 subscriptions with their stNum and sqNum state and
 supervision deadlines, and reports lapses and recoveries through a
 timestamped event queue. The block is written in SystemVerilog for IHP SG13G2
@@ -73,8 +73,8 @@ customer's figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Verdict latency L after tlast | 24 cycles or less, no variation | 21 cycles, variation 0, with all 8 ports at line rate with 64-octet frames and at the 9-cycle tap rule | `make test` (`top/top_line_rate`) |
-| Table command latency at the tap-rule limit | | 10 to 18 cycles | `make test` (`top/top_line_rate`) |
+| Verdict latency L after tlast | 24 cycles or less, no variation | 22 cycles, variation 0, with all 8 ports at line rate with 64-octet frames and at the 9-cycle tap rule | `make test` (`top/top_line_rate`) |
+| Table command latency at the tap-rule limit | | 14 to 20 cycles (polled) | `make test` (`top/top_line_rate`) |
 | Alarm lateness after T + TAL, 1,024 subscriptions lapsing together | never early, at most 15 us late | never early (alarm_early=0), at most 13.55 us late, no record dropped | `make test` (`corner/corner_storm`) |
 | Record timestamps against the model | equal to the cycle | 0 mismatches in 6,714 records, never decreasing | `make test` (`corner/corner_timestamps`) |
 | RTL line and branch coverage of both blocks, cover points | 90%, every cover point | 99.5% of lines, 100% of branches, 286 of 286 Durant-MAP cover points, no exclusion. The HSR/PRP cover points are counted by its model, and the tests that require them fail when one is missed | `make coverage` |
