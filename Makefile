@@ -8,6 +8,8 @@ TOP := dmp_top
 RTL_LIST := rtl/dmp.f
 HSR_TOP := dmp_hsr_top
 HSR_LIST := rtl/hsr/dmp_hsr.f
+TC_TOP := dmp_tc_top
+TC_LIST := rtl/tc/dmp_tc.f
 MACRO_LIST := rtl/dmp_sram_macros.f
 WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 SRAM_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
@@ -56,6 +58,11 @@ lint-verilator:
 	@echo "lint: verilator -Wall, $(HSR_TOP), SRAM macros"
 	verilator --lint-only -Wall -DDMP_SRAM_MACROS --top-module $(HSR_TOP) $(WAIVERS) \
 	  -f $(HSR_LIST) -f $(MACRO_LIST) $(SRAM_LIBRARY)
+	@echo "lint: verilator -Wall, $(TC_TOP), behavioral RAMs"
+	verilator --lint-only -Wall --top-module $(TC_TOP) $(WAIVERS) -f $(TC_LIST)
+	@echo "lint: verilator -Wall, $(TC_TOP), SRAM macros"
+	verilator --lint-only -Wall -DDMP_SRAM_MACROS --top-module $(TC_TOP) $(WAIVERS) \
+	  -f $(TC_LIST) -f $(MACRO_LIST) $(SRAM_LIBRARY)
 
 lint-slang:
 	@echo "lint: slang, behavioral RAMs"
@@ -68,6 +75,11 @@ lint-slang:
 	slang -q -Werror --top $(HSR_TOP) -f $(HSR_LIST)
 	@echo "lint: slang, $(HSR_TOP), SRAM macros"
 	slang -q -Werror --top $(HSR_TOP) -DDMP_SRAM_MACROS -f $(HSR_LIST) -f $(MACRO_LIST) \
+	  $(SRAM_LIBRARY) --libext .v
+	@echo "lint: slang, $(TC_TOP), behavioral RAMs"
+	slang -q -Werror --top $(TC_TOP) -f $(TC_LIST)
+	@echo "lint: slang, $(TC_TOP), SRAM macros"
+	slang -q -Werror --top $(TC_TOP) -DDMP_SRAM_MACROS -f $(TC_LIST) -f $(MACRO_LIST) \
 	  $(SRAM_LIBRARY) --libext .v
 
 # Check Verible formatting of every SystemVerilog file
@@ -98,6 +110,8 @@ sw-check:
 	build/sw/dmp_regs_check
 	cc -O2 -Wall -Werror -o build/sw/dmp_hsr_regs_check sw/dmp_hsr_regs_check.c
 	build/sw/dmp_hsr_regs_check
+	cc -O2 -Wall -Werror -o build/sw/dmp_tc_regs_check sw/dmp_tc_regs_check.c
+	build/sw/dmp_tc_regs_check
 
 elab:
 	@mkdir -p build/elab
@@ -107,6 +121,10 @@ elab:
 	@DMP_ELAB_TOP=$(HSR_TOP) DMP_ELAB_LIST=$(HSR_LIST) \
 	  yosys -q -l build/elab/$(HSR_TOP)/yosys.log -c syn/elab.tcl || \
 	  { grep -A4 "error:" build/elab/$(HSR_TOP)/yosys.log | head -n 40; exit 1; }
+	@mkdir -p build/elab/$(TC_TOP)
+	@DMP_ELAB_TOP=$(TC_TOP) DMP_ELAB_LIST=$(TC_LIST) \
+	  yosys -q -l build/elab/$(TC_TOP)/yosys.log -c syn/elab.tcl || \
+	  { grep -A4 "error:" build/elab/$(TC_TOP)/yosys.log | head -n 40; exit 1; }
 
 mutants:
 	bash dv/mutants/run.sh $(MUTANT_UNITS)

@@ -28,3 +28,11 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*'notifier'"
 // The HSR/PRP initialization pass length is kept in the package for the
 // testbench, while the table counts its own buckets
 lint_off -rule UNUSEDPARAM -file "*dmp_hsr_pkg.sv" -match "*INIT_CYCLES*"
+
+// Transparent-clock constants that only the testbench and checkers read: the
+// stamp latency and the largest in-frame gap follow from the stamper's
+// pipeline and arming count, and the corrector tells event types by range
+lint_off -rule UNUSEDPARAM -file "*dmp_tc_pkg.sv" -match "*STAMP_LATENCY*"
+lint_off -rule UNUSEDPARAM -file "*dmp_tc_pkg.sv" -match "*MAX_FRAME_GAP*"
+lint_off -rule UNUSEDPARAM -file "*dmp_tc_pkg.sv" -match "*MSG_DELAY_REQ*"
+lint_off -rule UNUSEDPARAM -file "*dmp_tc_pkg.sv" -match "*MSG_PDELAY_REQ*"
