@@ -20,29 +20,27 @@ Targets and sign-off steps
   the layout flow is run whole, so ``make pnr`` lays out one unit at a time
   (``PNR_TOP``) and takes the whole design through global placement only
   (``make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``).
-* The whole design misses setup after global placement (``make pnr
+* The whole design missed setup after global placement (``make pnr
   PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``), with -0.98 ns at the slow corner
-  on three paths between units. All three run through the S0 multiplexer of
+  on three paths between units. All three ran through the S0 multiplexer of
   the slot scheduler into the address pins of a way SRAM of the match table
-  (from ``u_init_ctrl``, ``u_slot_scheduler`` and ``u_regs``). They had
-  +1.45 ns in an earlier placement with the macros elsewhere. The RTL fix,
-  an address register inside the match table or a shorter scheduler cone,
-  is not made. Paths from ``tap_tdata`` into the BER walkers have -1.05 ns
-  before timing repair and meet timing in the parser's own layout. The other
-  79 unit pairs meet setup, and the fast corner has +2.79 ns or more.
-* The slot scheduler layout misses sign-off after two attempts. Under an
-  even split of the boundaries its S0 multiplexer from the parser inputs to
-  the output cannot meet setup (-3.50 ns after clock tree synthesis). Under
-  the flop budget (Timing, Unit boundaries) setup is met (+0.002 ns after clock
-  tree synthesis), but the flow stopped in hold repair at its limit of 3,208
-  buffers with -0.066 ns left on the 2,512 inputs that ``pending_desc_q``
-  captures. The minimum input delay of the unit budget leaves out the clock
-  latency of the driving parser flops, so these hold paths do not exist in
-  the whole design. The parser holds its descriptor register for nine cycles
-  under the tap rule, longer than any slot wait, so the scheduler could
-  select the descriptor straight from the parser and drop the pending copy
-  with its 2,512 flops. That change needs the scheduler checker and the slot
-  proof to assume the held descriptor.
+  (from ``u_init_ctrl``, ``u_slot_scheduler`` and ``u_regs``). The scheduler
+  now registers its token and the table's initialization pass, which removes
+  these paths and adds one cycle to L (22 cycles). The placement has not been
+  repeated on that RTL. Paths from ``tap_tdata`` into the BER walkers have
+  -1.05 ns before timing repair and meet timing in the parser's own layout.
+  The other 79 unit pairs met setup, and the fast corner had +2.79 ns or
+  more.
+* The slot scheduler layout missed sign-off in two attempts on the RTL
+  before the token register. Under an even split of the boundaries its S0
+  multiplexer from the parser inputs to the output could not meet setup
+  (-3.50 ns after clock tree synthesis). Under the flop budget (Timing, Unit
+  boundaries) setup was met (+0.002 ns after clock tree synthesis), but the
+  flow stopped in hold repair at its limit of 3,208 buffers with -0.066 ns
+  left on the 2,512 inputs that ``pending_desc_q`` captured. That copy is
+  gone, because the scheduler now reads a waiting descriptor from the parser,
+  which holds it for a tap-rule interval. The scheduler has not been laid out
+  since.
 * The match table and the event queue were not routed. At 20 percent
   utilization and a placement density of 0.45 their first layouts had
   +0.43 ns and +0.19 ns of setup slack after clock tree synthesis, but
@@ -88,8 +86,6 @@ Weaknesses
 * The parser's content properties (field values) do not close by induction
   and are not part of ``make formal``. Its timing properties are proved
   without a bound outside the make target only.
-* The corner testbench top (``dv/tests/corner/tb_corner.sv``) repeats the
-  clock, reset and instance code of ``dv/tb/tb_top.sv``.
 
 HSR/PRP engine
 --------------
