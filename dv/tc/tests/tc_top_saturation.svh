@@ -1,0 +1,68 @@
+// Residence over MAX_RESIDENCE and a correctionField near the positive limit
+
+class tc_top_saturation extends dmp_tc_top_test;
+  function new(dmp_tc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [1:0] epoch;
+    setup();
+
+    // MAX_RESIDENCE of 10 us against residences of 5 to 20 us
+    env.host.write(REG_MAX_RESIDENCE, 32'd10_000);
+    for (int i = 0; i < 40; i++) begin
+      int p = i % NUM_PORTS;
+      void'(env.send(
+          p,
+          message(
+              4'(i % 4), sequence_of(p, 4'(i % 4)), 8'd0, i % 4
+          ).octets(),
+          only(
+              other_port(p)
+          ),
+          "long residence",
+          $urandom_range(
+              400, 1600)
+      ));
+      env.wait_cycles(40);
+    end
+    env.drain();
+    env.host.write(REG_MAX_RESIDENCE, 32'd10_000_000);
+
+    // correctionField close to the largest positive value, and negative ones
+    env.read_epoch(epoch);
+    for (int i = 0; i < 32; i++) begin
+      dmp_tc_frame frame = message(MSG_SYNC, 16'(i), 8'd0, i % 4);
+      case (i % 4)
+        0: frame.correction = 64'h7FFF_FFFF_FFFF_FFFF - 64'($urandom_range(0, 1 << 30));
+        1: frame.correction = 64'h7FFF_FFFF_0000_0000;
+        2: frame.correction = 64'h8000_0000_0000_0000 + 64'($urandom);
+        default: frame.correction = -64'(longint'($urandom_range(1, 1 << 30)));
+      endcase
+      void'(env.send(
+          i % NUM_PORTS, frame.octets(), only(other_port(i % NUM_PORTS)), "near the limit"
+      ));
+      void'(env.send_host(
+          i % NUM_PORTS,
+          frame.octets(),
+          1'b1,
+          1'b0,
+          48'(env.cycle()) << 16,
+          epoch,
+          1'b1,
+          -1.0,
+          0,
+          "host near the limit"
+      ));
+    end
+    wrap_up();
+    measure($sformatf(
+            "tc_saturation_saturated=%0d corrected=%0d frames=%0d",
+            env.model.frames_saturated,
+            env.model.frames_corrected,
+            env.model.frames_checked
+            ));
+    if (env.model.frames_saturated == 0) dmp_tc_report::error(env.cycle(), "no frame saturated");
+  endtask
+endclass
