@@ -32,23 +32,23 @@ files and logs go to ``build/murphi_hsr``. ``make model`` is not part of CI.
    * - ``dmp_hsr_protocol``
      - 3,681,938
      - 28,339,032
-     - 108 s
+     - 187 s
    * - ``dmp_hsr_pipeline``
-     - 6,528,210
-     - 8,304,131
-     - 83 s
+     - 7,708,145
+     - 9,681,048
+     - 201 s
    * - ``dmp_hsr_pipeline_store_forward``
-     - 3,051,031
-     - 4,285,459
-     - 46 s
+     - 4,048,045
+     - 5,464,022
+     - 126 s
    * - Ten variants
      -
      -
-     - 46 s
+     - 111 s
    * - ``make model-hsr``, all runs
      -
      -
-     - 4 min 55 s
+     - 11 min
 
 The times were taken on a machine shared with other jobs. Close to half of each
 pass run is the final check of the liveness property.
@@ -156,7 +156,7 @@ ahead wrote the same bucket. That is the only forwarding in the model.
    * - 10
      - Maintenance
      - Sweep of the bucket at the sweep index, or a host table read of
-       either bucket
+       either bucket when the last maintenance slot was a sweep
 
 Every token writes its bucket back except a host read. A token X reads in
 cycle c. The token one slot ahead writes in cycle c + 1, after the read, and

@@ -96,6 +96,7 @@ var
   head_outcome: array [port_t] of outcome_t;
   interlink_pending: boolean;
   sweep_index: bucket_t;
+  last_read: boolean;
 
   -- Stamps, as seen by the decision stage
   expired: array [bucket_t] of array [way_t] of boolean;
@@ -467,6 +468,7 @@ begin
     end;
   elsif phase = SLOT_MAINTENANCE then
     token.valid := true;
+    last_read := maintenance != DO_SWEEP;
     if maintenance = DO_SWEEP then
       token.kind := SWEEP_TOKEN;
       token.bucket := sweep_index;
@@ -540,6 +542,7 @@ begin
   end;
   interlink_pending := false;
   sweep_index := 0;
+  last_read := false;
   for key: key_t do
     end_life(key);
   end;
@@ -549,7 +552,7 @@ end;
 
 ruleset maintenance: maintenance_t do
   rule "clock"
-    maintenance != DO_SWEEP -> phase = SLOT_MAINTENANCE
+    maintenance != DO_SWEEP -> phase = SLOT_MAINTENANCE & !last_read
   ==>
   begin
     clock(maintenance);
