@@ -96,6 +96,7 @@ module dmp_tc_corrector
   logic             [  CORRECTION_W-1:0] correction_line_value;
   logic                                  correction_corrector_saturated;
   logic             [   WIRE_TIME_W-1:0] correction_corrector_wire_time;
+  logic                                  line_corrector_ready;
   logic                                  line_corrector_first_taken;
   logic                                  line_corrector_last_taken;
   logic                                  line_corrector_damaged;
@@ -108,8 +109,9 @@ module dmp_tc_corrector
   logic             [ SEQUENCE_ID_W-1:0] record_sequence_id_q;
   logic             [    HOST_TAG_W-1:0] record_host_tag_q;
 
-  // Keep beats from the first start after reset
-  assign in_accept  = in_tvalid && in_tready;
+  // Keep beats from the first start after reset. The handshake is taken from the ready
+  // flop, which differs from in_tready only during reset, to keep rst_n off the data paths.
+  assign in_accept  = in_tvalid && line_corrector_ready;
   assign beat_keep  = in_accept && (in_synced_q || in_sideband.start);
   assign beat_start = in_sideband.start;
   assign beat_frame = beat_keep && !beat_start;
@@ -257,6 +259,7 @@ module dmp_tc_corrector
       .corrector_line_cf         (beat_cf),
       .corrector_line_cf_index   (walker_corrector_cf_index),
       .line_in_tready            (in_tready),
+      .line_corrector_ready      (line_corrector_ready),
       .check_line_valid          (check_line_valid),
       .check_line_bad            (check_line_bad),
       .corrector_line_known      (corrector_line_known_q),

@@ -21,6 +21,7 @@ module dmp_tc_delay_line
     input  logic              corrector_line_cf,
     input  logic [       1:0] corrector_line_cf_index,
     output logic              line_in_tready,
+    output logic              line_corrector_ready,
 
     // Incoming FCS of the last tlast written, one cycle after it
     input logic check_line_valid,
@@ -334,6 +335,7 @@ module dmp_tc_delay_line
   assign out_tlast = out_last_q;
   assign out_tuser = out_user_q;
   assign line_in_tready = ready_q && rst_n;
+  assign line_corrector_ready = ready_q;
 
   // Tell the corrector which frame boundaries left
   assign line_corrector_first_taken = out_take && out_first_q && !out_abort_q;

@@ -121,10 +121,33 @@ a running pipeline, but their results are never used.
 Timing
 ------
 
-Every output of the block except the capture record comes from a flop. The
+Every output of the block comes from a flop, with ``tx_in_tready`` and
+``tx_out_tvalid`` gated by the synchronized reset as described above. The
 longest paths are expected to be the output path (slot read, correctionField
 select, CRC step of two octets, FCS select into the output register) and
 the move decision, which depends on ``tx_out_tready`` and fans out to every
 slot pointer and the output register. The 64-bit sum is split into two
-32-bit adds with the overflow check after the high half. No synthesis or
-timing run has been made of the corrector yet.
+32-bit adds with the overflow check after the high half.
+
+One corrector was synthesized alone with Yosys (abc mapping to the slow
+library, 1.08 V and 125 C) and timed with OpenSTA at 12.5 ns, with 3 ns of
+input delay, 1 ns of output delay and no wire load or buffering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Result
+     - Value
+   * - Cells, of which flops
+     - 6,535, 1,392
+   * - Cell area
+     - 126,700 um2
+   * - Worst register to register path
+     - 8.8 ns (slack 3.4 ns)
+   * - Worst path from an input (``tx_in_tvalid``)
+     - slack 2.3 ns
+
+Both worst paths run through unbuffered nets with fanouts of 30 to 105 (the
+slot write enables and the move decision), which placement will buffer. No
+layout of the corrector has been made.
