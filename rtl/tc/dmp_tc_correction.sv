@@ -124,7 +124,7 @@ module dmp_tc_correction
 
   assign base = {base_high_q, base_low_q[HALF_W-1:0]};
 
-  // Check the stamp and the epoch; E(a) is the epoch in cycle a + 1
+  // Check the stamp and the epoch, E(a) being the epoch in cycle a + 1
   always_ff @(posedge clk) begin
     if (step_q[STEP_LATENCY]) begin
       stamp_ok_q <= corrector_correction_stamp_valid;
@@ -217,7 +217,7 @@ module dmp_tc_correction
     end
   end
 
-  // Add in two halves; the inputs hold still once both are done
+  // Add in two halves, free running on inputs that hold still once both are done
   assign sum_high = field_q[CORRECTION_W-1:HALF_W] + HALF_W'(total_q[STAMP_TIME_W-1:HALF_W]) +
       HALF_W'(sum_low_q[HALF_W]);
 

@@ -125,7 +125,9 @@ module dmp_tc_corrector
     end
   end
 
-  // Latch the configuration and the sideband at the first beat
+  // Latch the configuration and the sideband at the first beat. The arithmetic reads this
+  // context up to edge a + 7 without a copy. A frame that is corrected or recorded has at
+  // least 15 beats, so the next frame cannot overwrite it before edge a + 8.
   assign link_delay = in_sideband.ingress_port < SOURCE_PORT_W'(NUM_PORTS) ?
       regs_units_port_config[in_sideband.ingress_port[PORT_W-1:0]].link_delay : '0;
 

@@ -125,9 +125,6 @@ module dmp_tc_delay_line
   logic                           out_first_q;
   logic                           out_abort_q;
   logic                           out_take;
-  logic                           line_write;
-
-  assign line_write = corrector_line_write;
 
   // Advance a slot index around the ring
   function automatic logic [INDEX_W-1:0] index_plus_one(logic [INDEX_W-1:0] index);
@@ -139,7 +136,7 @@ module dmp_tc_delay_line
 
   // Write slots in order, reset the age of a written slot
   always_ff @(posedge clk) begin
-    if (line_write) begin
+    if (corrector_line_write) begin
       slot_q[write_index_q] <= '{
           data: corrector_line_data,
           keep: corrector_line_keep,
@@ -162,7 +159,7 @@ module dmp_tc_delay_line
       age_q <= '0;
     end else begin
       for (int index = 0; index < int'(DEPTH); index++) begin
-        if (line_write && write_index_q == INDEX_W'(index)) begin
+        if (corrector_line_write && write_index_q == INDEX_W'(index)) begin
           age_q[index] <= '0;
         end else if (age_q[index] != AGE_RELEASE) begin
           age_q[index] <= age_q[index] + 1'b1;
@@ -181,22 +178,22 @@ module dmp_tc_delay_line
       held_q        <= '0;
       ready_q       <= 1'b1;
     end else begin
-      if (line_write) begin
+      if (corrector_line_write) begin
         write_index_q <= index_plus_one(write_index_q);
       end
-      if (line_write && corrector_line_last) begin
+      if (corrector_line_write && corrector_line_last) begin
         tail_index_q <= write_index_q;
       end
       if (move) begin
         read_index_q <= next_index;
       end
-      fill_q  <= fill_q + FILL_W'(line_write) - FILL_W'(move);
+      fill_q  <= fill_q + FILL_W'(corrector_line_write) - FILL_W'(move);
       held_q  <= held_next;
       ready_q <= held_next < FILL_W'(DEPTH);
     end
   end
 
-  assign held_next = held_q + FILL_W'(line_write) - FILL_W'(out_take && !out_abort_q);
+  assign held_next = held_q + FILL_W'(corrector_line_write) - FILL_W'(out_take && !out_abort_q);
 
   // Look at the head and the two beats behind it
   assign head = slot_q[read_index_q];
