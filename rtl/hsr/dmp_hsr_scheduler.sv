@@ -108,7 +108,6 @@ module dmp_hsr_scheduler
         end else if (head_issue[port]) begin
           head_pending_q[port] <= 1'b0;
           head_wait_q[port]    <= '0;
-          head_ended_q[port]   <= 1'b0;
         end else if (head_pending_q[port]) begin
           head_wait_q[port] <= head_wait_q[port] + 1'b1;
           if (head_overtaken[port]) begin
