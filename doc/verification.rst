@@ -37,8 +37,11 @@ Verilator with ``--timing`` and uses plain classes, with no UVM.
      - Comparison of verdicts, reads, records and ``irq`` with the model
    * - ``dv/tb/dmp_env.svh``
      - Queue reader and the environment that ties the parts together
+   * - ``dv/tb/dmp_tb_dut.svh``
+     - Clock, interface and DUT instance, included by this bench and the
+       corner bench
    * - ``dv/tb/tb_top.sv``
-     - Clock, DUT instance and test selection by ``+TEST``
+     - Test selection by ``+TEST``
    * - ``dv/tests/dmp_top_tests_pkg.sv``
      - Test base class, helpers and the test factory
    * - ``dv/tests/top_*.svh``
@@ -62,10 +65,10 @@ that the specification defines:
   derived from ``c_ready``.
 * Every tap octet, the frame boundaries, acceptance and the tap rule. Each
   accepted frame is parsed in wire order, and its token is placed at
-  S0 = the first cycle at or after t0 + 2 with the port's slot.
+  S0 = the first cycle at or after t0 + 3 with the port's slot.
 * Every APB access phase. Register writes apply at the end of the access
   cycle. A write to ``CMD`` places a token at the first host slot at or after
-  the cycle after the write.
+  the second cycle after the write.
 * The value of ``tod_ns`` in every cycle, kept in a cycle-indexed history.
 
 In each cycle the model first applies the sweeper decision of that cycle,
@@ -85,7 +88,7 @@ The model predicts these results:
    * - Result
      - Prediction
    * - Verdict
-     - Cycle t0 + 21, action, reason, hit, ``sub_id`` and T for every
+     - Cycle t0 + 22, action, reason, hit, ``sub_id`` and T for every
        accepted frame, and no verdict otherwise
    * - Records
      - Type, source, subscription and timestamp of every ALARM and CLEAR, in
@@ -114,7 +117,7 @@ Checks
 
 The scoreboard fails a test on any of these:
 
-* A verdict that is missing, extra, not exactly 21 cycles after its tlast,
+* A verdict that is missing, extra, not exactly 22 cycles after its tlast,
   or with a field different from the model's. Verdict outputs that are not
   zero while ``verdict_valid`` is low.
 * A register read whose known bits differ from the model's, a wrong
@@ -297,10 +300,10 @@ from the listed seeds.
      - Measured
      - Target
    * - Verdict latency L, all tests
-     - 21 cycles, variation 0
+     - 22 cycles, variation 0
      - 24 or less, variation 0
    * - Command latency at the tap-rule limit (polled)
-     - 10 to 18 cycles
+     - 14 to 20 cycles
      - 24 cycles or less
    * - Alarm lateness after T + TAL at the nominal rate
      - 12.9 us
@@ -362,7 +365,7 @@ on a wrong premise.
    * - ``verdict_cg``
      - Every verdict compared at a port
      - Every reason on every port (cross), forward, drop and copy to host,
-       hit and miss, slot wait S0 - (t0 + 2) of 0 to 8 cycles
+       hit and miss, slot wait S0 - (t0 + 3) of 0 to 8 cycles
    * - ``class_cg``
      - Every frame that matched, at S5
      - The nine classes and checks from INITIAL to NDSCOM, stNum ahead across
