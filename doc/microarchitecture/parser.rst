@@ -260,9 +260,18 @@ The checker follows the framing and the tap rule on its own and asserts one
 descriptor for every accepted tlast exactly two cycles later, an overrun
 only for a tlast that breaks the tap rule, nothing before ready, the
 timestamp of the tlast cycle, a reason that agrees with ``goose_ok``, zero
-fields unless the frame parsed, and hashes that match the key. With
-``FORMAL`` defined, the same properties are immediate assertions. Under the
+fields unless the frame parsed, and hashes that match the key.
+
+The checker also asserts the hold that the slot scheduler relies on:
+``parser_sched_desc_p2`` changes only in a cycle in which
+``parser_sched_valid_p2`` is high, and two valid pulses are at least 9
+cycles apart. A descriptor therefore stays in place for every cycle of its
+slot wait, and the scheduler reads it there instead of keeping a copy.
+
+With ``FORMAL`` defined, the same properties are immediate assertions, with
+invariants that tie the descriptor age to the tap gap. Under the
 environment of a reset in the first cycle and a ready that rises once,
-SymbiYosys proves the timing properties without a bound by k-induction of
-depth 6 and finds no failure of the content properties to a depth of 24.
-These runs are not part of ``make formal``.
+SymbiYosys proves the timing properties and the hold without a bound by
+k-induction of depth 6, with the three content assertions left out, and
+finds no failure of the content properties to a depth of 24. These runs are
+not part of ``make formal``.
