@@ -813,6 +813,9 @@ package dmp_tc_model_pkg;
     dmp_tc_event_log status[INT_W];
     bit irq_known;
     bit irq_expected;
+    bit [INT_W-1:0] irq_mask;
+    int irq_level;
+    int irq_threshold;
     int reads_checked;
     int irq_checks;
 
@@ -1348,8 +1351,21 @@ package dmp_tc_model_pkg;
       return level;
     endfunction
 
-    function bit level_status();
-      return regs.capture_threshold != 0 && capture_level() >= int'(regs.capture_threshold);
+    // Records that have entered the queue, readable or not yet
+    function int entered_level();
+      return queue.size();
+    endfunction
+
+    // The level bit follows CAPTURE_LEVEL, but its cycle against the readable level is open:
+    // 1 known set, 0 known clear, -1 open
+    function int level_status();
+      bit low;
+      bit high;
+      if (regs.capture_threshold == 0) return 0;
+      low  = capture_level() >= int'(regs.capture_threshold);
+      high = entered_level() >= int'(regs.capture_threshold);
+      if (low == high) return int'(low);
+      return -1;
     endfunction
 
     // Registers
@@ -1401,7 +1417,7 @@ package dmp_tc_model_pkg;
     // Status bit i: 1 known set, 0 known clear, -1 open
     function int status_bit(int i);
       longint low, high;
-      if (i == INT_CAPTURE_LEVEL) return int'(level_status());
+      if (i == INT_CAPTURE_LEVEL) return level_status();
       status[i].bounds(cycle, low, high);
       if (low > 0) return 1;
       if (high == 0) return 0;
@@ -1538,7 +1554,14 @@ package dmp_tc_model_pkg;
       if (irq_known) begin
         irq_checks++;
         if (sample.irq != irq_expected)
-          error($sformatf("irq is %0d, the model has %0d", sample.irq, irq_expected));
+          error($sformatf(
+                "irq is %0d, the model has %0d (INT_MASK %h, capture level %0d, threshold %0d)",
+                sample.irq,
+                irq_expected,
+                irq_mask,
+                irq_level,
+                irq_threshold
+                ));
       end
       for (int i = 0; i < INT_W; i++) begin
         int known;
@@ -1549,6 +1572,9 @@ package dmp_tc_model_pkg;
       end
       irq_known = any_set || !open;
       irq_expected = any_set;
+      irq_mask = regs.int_mask;
+      irq_level = capture_level();
+      irq_threshold = int'(regs.capture_threshold);
     endfunction
 
     // Nothing left in flight in the engine

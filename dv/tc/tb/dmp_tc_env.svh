@@ -270,6 +270,12 @@ class dmp_tc_env;
     progress($sformatf("configured: enable %0d, %s, FCS %0d", enable, p2p ? "P2P" : "E2E", fcs));
   endtask
 
+  // Stamp time of the current cycle, as a host gives it for a one-step frame
+  function bit [47:0] host_time(int ahead = 0);
+    bit [63:0] now = tod.value(vif.cycle + ahead);
+    return {now[31:0], 16'h0};
+  endfunction
+
   task read_epoch(output bit [1:0] epoch);
     bit [31:0] data;
     host.read(REG_TOD_EPOCH, data);

@@ -25,18 +25,8 @@ class tc_top_damaged extends dmp_tc_top_test;
       endcase
       if (frame.truncate >= 0 && frame.vlan) frame.truncate += 4;
       if (frame.truncate >= 0 && frame.hsr) frame.truncate += 6;
-      job = env.send_host(
-          p,
-          frame.octets(),
-          1'b1,
-          1'b0,
-          48'(env.cycle()) << 16,
-          epoch,
-          1'b1,
-          -1.0,
-          0,
-          "damaged host frame"
-      );
+      job = env.send_host(p, frame.octets(), 1'b1, 1'b0, env.host_time(), epoch, 1'b1, -1.0, 0,
+                          "damaged host frame");
       if (i % 6 == 1) job.tuser_beat = $urandom_range(0, job.beats() - 1);
       packet = env.send(p, frame.octets(), only(other_port(p)), "damaged port frame");
       if (i % 6 == 4) packet.error_beat = $urandom_range(0, 20);
@@ -55,7 +45,7 @@ class tc_top_damaged extends dmp_tc_top_test;
           frame.octets(),
           1'b1,
           1'b0,
-          48'(env.cycle()) << 16,
+          env.host_time(),
           epoch,
           1'b1,
           -1.0,

@@ -32,7 +32,7 @@ class tc_top_latency extends dmp_tc_top_test;
             frame.octets(),
             1'b1,
             1'b0,
-            48'(env.cycle()) << 16,
+            env.host_time(),
             epoch,
             1'b1,
             -1.0,

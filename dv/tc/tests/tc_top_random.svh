@@ -17,7 +17,7 @@ class tc_top_random extends dmp_tc_top_test;
       frame = message(
           4'($urandom_range(0, 3)), 16'($urandom), domain, tags, $urandom_range(60, 120)
       );
-    else if (kind < 60) frame = message(4'($urandom_range(8, 13)), 16'($urandom), domain, tags);
+    else if (kind < 60) frame = message(4'($urandom_range(8, 12)), 16'($urandom), domain, tags);
     else if (kind < 70) frame = udp_event(16'($urandom));
     else frame = plain($urandom_range(60, 300));
     if ($urandom_range(0, 19) == 0) frame.fcs_corrupt = 1'b1;
@@ -30,7 +30,7 @@ class tc_top_random extends dmp_tc_top_test;
           frame.octets(),
           1'($urandom),
           1'($urandom),
-          48'(env.cycle()) << 16,
+          env.host_time(),
           epoch,
           $urandom_range(
               0, 9
@@ -77,9 +77,11 @@ class tc_top_random extends dmp_tc_top_test;
       for (int p = 0; p < NUM_PORTS; p++) env.write_link_delay(p, $urandom_range(0, 1 << 26));
       for (int i = 0; i < 60; i++) begin
         random_frame($urandom_range(0, NUM_PORTS - 1));
-        if (i % 20 == 10)
-          env.host.write(REG_PORT_BASE + REG_PORT_STRIDE * $urandom_range(0, 7
-                         ) + REG_PORT_TX_LATENCY, env.tx[$urandom_range(0, 7)].latency_units);
+        if (i % 20 == 10) begin
+          int q = $urandom_range(0, NUM_PORTS - 1);
+          env.host.write(REG_PORT_BASE + REG_PORT_STRIDE * q + REG_PORT_TX_LATENCY,
+                         env.tx[q].latency_units);
+        end
         if (i == 30 && phase == 1)
           env.tod.step_at(env.cycle() + 10, $urandom_range(0, 1) ? 50_000 : -50_000);
         env.wait_cycles($urandom_range(10, 200));

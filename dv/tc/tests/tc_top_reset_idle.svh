@@ -9,6 +9,7 @@ class tc_top_reset_idle extends dmp_tc_top_test;
     longint first_cycle;
     bit [31:0] data;
     bit error;
+    dmp_tc_tx_job first_jobs[$];
     setup();
     grandmaster(0, 1'b0, others(0));
     wrap_up();
@@ -18,26 +19,27 @@ class tc_top_reset_idle extends dmp_tc_top_test;
       env.reset(6, first_cycle);
 
       // A tap beat and a transmit first beat in cycle r
+      first_jobs.delete();
       for (int p = 0; p < NUM_PORTS; p++) begin
         dmp_tc_packet packet = new("first cycle tap frame");
         packet.octets = message(MSG_SYNC, 16'(round * 8 + p)).octets();
         packet.destinations = only(other_port(p));
         packet.exact_cycle = first_cycle;
         env.send_packet(p, packet);
-        void'(env.send_host(
-            p,
-            message(
-                MSG_DELAY_REQ, 16'(p)
-            ).octets(),
-            1'b1,
-            1'b0,
-            48'h0,
-            2'd0,
-            1'b1,
-            -1.0,
-            first_cycle,
-            "first cycle host frame"
-        ));
+        first_jobs.push_back(env.send_host(
+                             p,
+                             message(
+                                 MSG_DELAY_REQ, 16'(p)
+                             ).octets(),
+                             1'b1,
+                             1'b0,
+                             48'h0,
+                             2'd0,
+                             1'b1,
+                             -1.0,
+                             first_cycle,
+                             "first cycle host frame"
+                             ));
       end
       env.coverage.sample_event(dmp_tc_cover::EVENT_FIRST_CYCLE_TAP_BEAT, "first cycle tap beat");
       env.coverage.sample_event(dmp_tc_cover::EVENT_FIRST_CYCLE_TX_BEAT,
@@ -50,6 +52,15 @@ class tc_top_reset_idle extends dmp_tc_top_test;
       if (round == 0 && data != ID_VALUE)
         dmp_tc_report::error(env.cycle(), $sformatf(
                              "ID reads 0x%08h in the first cycle after reset", data));
+      env.wait_cycles(2);
+      foreach (first_jobs[i])
+      if (first_jobs[i].in_first_cycle != first_cycle)
+        dmp_tc_report::error(env.cycle(), $sformatf(
+                             "port %0d: first beat taken in cycle %0d, not in the first cycle %0d",
+                             i,
+                             first_jobs[i].in_first_cycle,
+                             first_cycle
+                             ));
       env.program_latencies();
       env.write_ctrl(1'b1);
       env.drain();
