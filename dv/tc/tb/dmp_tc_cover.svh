@@ -45,6 +45,9 @@ class dmp_tc_cover;
       bins general = {[8 : 15]};
       bins other = {-1};
     }
+    event_type_cp: coverpoint message_type {
+      bins sync = {0}; bins delay_req = {1}; bins pdelay_req = {2}; bins pdelay_resp = {3};
+    }
     source_cp: coverpoint source {
       bins port = {SOURCE_PORT};
       bins host_one_step = {SOURCE_HOST_ONE_STEP};
@@ -52,7 +55,7 @@ class dmp_tc_cover;
     }
     mode_cp: coverpoint p2p;
     enable_cp: coverpoint enable;
-    result_by_type: cross result_cp, type_cp;
+    result_by_type: cross result_cp, event_type_cp;
     type_by_mode: cross type_cp, mode_cp;
   endgroup
 
@@ -85,11 +88,13 @@ class dmp_tc_cover;
     damaged_by_fcs: cross damaged_cp, fcs_cp;
   endgroup
 
-  covergroup tc_record_cg with function sample (bit direction, int message_type);
+  covergroup tc_record_cg with function sample (int kind);
     option.per_instance = 1;
-    direction_cp: coverpoint direction;
-    type_cp: coverpoint message_type {bins event_types[] = {[0 : 3]}; bins general = {[8 : 15]};}
-    direction_by_type: cross direction_cp, type_cp;
+    kind_cp: coverpoint kind {
+      bins receive_event[] = {[0 : 3]};
+      bins transmit_event[] = {[16 : 19]};
+      bins transmit_general = {[24 : 31]};
+    }
   endgroup
 
   covergroup tc_event_cg with function sample (int kind);
@@ -147,7 +152,7 @@ class dmp_tc_cover;
   endfunction
 
   function void sample_record(dmp_tc_record_t record);
-    tc_record_cg.sample(record.direction, int'(record.message_type));
+    tc_record_cg.sample(16 * int'(record.direction) + int'(record.message_type));
   endfunction
 
   function void sample_event(int kind, string name);

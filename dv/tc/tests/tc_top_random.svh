@@ -1,7 +1,7 @@
 // Random mixes of modes, traffic, faults, steps and a reset
 
 class tc_top_random extends dmp_tc_top_test;
-  localparam int PHASES = 4;
+  localparam int PHASES = 6;
 
   function new(dmp_tc_env env);
     super.new(env);
@@ -75,14 +75,14 @@ class tc_top_random extends dmp_tc_top_test;
       env.write_ctrl(1'b1, p2p, fcs);
       env.host.write(REG_DOMAIN, $urandom_range(0, 1) ? 32'h101 : 32'h0);
       for (int p = 0; p < NUM_PORTS; p++) env.write_link_delay(p, $urandom_range(0, 1 << 26));
-      for (int i = 0; i < 60; i++) begin
+      for (int i = 0; i < 150; i++) begin
         random_frame($urandom_range(0, NUM_PORTS - 1));
-        if (i % 20 == 10) begin
+        if (i % 40 == 10) begin
           int q = $urandom_range(0, NUM_PORTS - 1);
           env.host.write(REG_PORT_BASE + REG_PORT_STRIDE * q + REG_PORT_TX_LATENCY,
                          env.tx[q].latency_units);
         end
-        if (i == 30 && phase == 1)
+        if (i == 70 && phase == 1)
           env.tod.step_at(env.cycle() + 10, $urandom_range(0, 1) ? 50_000 : -50_000);
         env.wait_cycles($urandom_range(10, 200));
       end

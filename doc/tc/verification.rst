@@ -1,0 +1,382 @@
+Transparent-clock engine verification
+=====================================
+
+The top-level testbench drives ``dmp_tc_top`` through its ports only and
+compares everything it sees with a reference model written from the
+transparent-clock engine interface specification. The model shares no code
+with the RTL. It takes the package ``dmp_tc_pkg`` for widths, struct layouts,
+register offsets and constants, and derives the frame walk, the correction
+rule, the CRC-32, the epoch, the stamps, the capture queue and the registers
+itself. Around the engine, behavioral models of the switch, the MACs, the
+wires, the time-of-day source and the PTP nodes make the traffic, so that you
+can check each correction against the true time between two delimiters on the
+wire as well as against the model.
+
+Testbench structure
+-------------------
+
+The bench is ``dv/benches/tc_top.f`` with the top module ``tb_tc_top``. It
+runs in Verilator with ``--timing``, binds the checkers of
+``dv/tc/checkers/checkers.f`` and the coverage module, and uses plain classes
+and no UVM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``dv/tc/model/dmp_tc_model_pkg.sv``
+     - Package ``dmp_tc_model_pkg``. The pure functions ``walk_frame``,
+       ``frame_crc``, ``write_fcs``, ``ingress_wire_time``,
+       ``egress_wire_time``, ``tod_step`` and ``correct_frame``, the frame
+       builder ``dmp_tc_frame``, and the cycle model ``dmp_tc_model``
+   * - ``dv/tc/tb/dmp_tc_tb_if.sv``
+     - Interface with every port of ``dmp_tc_top``, the cycle counter and
+       the sample of all ports taken at each rising edge
+   * - ``dv/tc/tb/dmp_tc_tod.svh``
+     - ``tod_ns`` source with steps and an optional drifting rate
+   * - ``dv/tc/tb/dmp_tc_rx_mac.svh``
+     - Receive MAC and wire of one port
+   * - ``dv/tc/tb/dmp_tc_tx_mac.svh``
+     - Transmit MAC and wire of one port
+   * - ``dv/tc/tb/dmp_tc_switch.svh``
+     - Switch that keeps stamps, holds frames for a residence and drives the
+       eight transmit streams, including host frames
+   * - ``dv/tc/tb/dmp_tc_host.svh``
+     - APB4 host with record reads
+   * - ``dv/tc/tb/dmp_tc_pcap.svh``
+     - pcap writer and the tshark decode check
+   * - ``dv/tc/tb/dmp_tc_env.svh``
+     - Environment: the falling-edge loop, the wire check, the peer and host
+       PTP behavior, drain and read-back calls for tests
+   * - ``dv/tc/tb/dmp_tc_cover.svh``, ``dv/tc/tb/dmp_tc_coverage.sv``
+     - Cover points of the model's frames and records, and the bound module
+       with the port cover points
+   * - ``dv/tc/tests/dmp_tc_top_tests_pkg.sv``
+     - The test base class with PTP node helpers, and one ``.svh`` per test
+
+Every input changes at the falling edge of ``clk``, and every model acts there
+on the sample of the rising edge before it, so a value "in cycle n" means the
+same in the bench as in the specification.
+
+How the model works
+-------------------
+
+``dmp_tc_model.step()`` takes the sample of one cycle and checks every output
+of that cycle. Expected values come from the model alone, never from the
+design.
+
+Reset and ready
+   The first cycle after reset is two cycles after the first cycle in which
+   ``rst_n`` is sampled high. Until then ``ready``, ``tx_in_tready``,
+   ``tx_out_tvalid``, ``stamp_valid``, ``pready`` and ``irq`` must be low. In
+   that first cycle every ``tx_in_tready`` must be high and every corrector
+   must offer its null abort beat.
+
+Receive stamps
+   Each tap keeps the arming rule, the time T_in, the epoch and the
+   configuration of its frame's first beat. The stamp is expected exactly
+   ``STAMP_LATENCY`` cycles after tlast and ``stamp_valid`` must be low in
+   every other cycle, with ``stamp`` all zero.
+
+Correctors
+   Beats accepted on ``tx_in`` are collected per frame with the configuration
+   of the first beat's cycle. Beats discarded after reset until a start bit
+   count ``CNT_RESET_DROP``. When a frame has left on ``tx_out`` and its
+   offset has come ``TX_OFFSET_DELAY`` cycles after the first beat was taken,
+   ``correct_frame()`` gives the expected octets, tkeep and tuser, which are
+   compared beat for beat. The model also measures each beat's latency from
+   acceptance on ``tx_in`` to its first cycle on ``tx_out``.
+
+Capture queue
+   Records are offered in the stamp cycle (receive) or the cycle after the
+   tlast beat leaves (transmit), held one per source and drained in the
+   specification's visiting order into a queue of ``CAPTURE_DEPTH``. Reads of
+   ``CAPTURE_WORD0`` to ``CAPTURE_WORD3`` and ``CAPTURE_LEVEL`` are checked
+   against the records that entered four or more cycles before the access
+   phase.
+
+Registers, counters and interrupts
+   Writes take effect in the cycle after their access phase. Every read and
+   every ``pslverr`` is checked, and ``irq`` is checked in every cycle in
+   which the model knows ``INT_STATUS``.
+
+Where the specification gives a result but not its exact cycle, the model
+keeps the event with the earliest and the latest cycle it may take effect,
+and a read must lie between the two counts. These windows are the model's
+reading of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Event
+     - Earliest cycle
+     - Latest cycle
+   * - Frame counters, ``INT_STATUS.SATURATED`` and ``DAMAGED``
+     - First beat accepted on ``tx_in``
+     - The cycle after the tlast beat leaves
+   * - ``CNT_RESET_DROP``, ``INT_STATUS.RESET_DROP``
+     - Discarded tlast beat
+     - 3 cycles later
+   * - ``CAPTURE_DROP_COUNT``, ``INT_STATUS.CAPTURE_DROP``
+     - Drop
+     - 3 cycles later
+   * - ``TOD_STEP_COUNT``, ``TOD_EPOCH``, ``INT_STATUS.TOD_STEP``
+     - The step's cycle
+     - 3 cycles later
+   * - ``INT_STATUS.CAPTURE_LEVEL``
+     - The record enters the queue
+     - The record counts in ``CAPTURE_LEVEL``
+
+Stamps, corrected octets, FCS, tuser, record contents and order, the epoch
+used for a correction and ``CAPTURE_LEVEL`` itself are exact.
+
+Models around the engine
+------------------------
+
+Receive MAC and wire
+   The link partner sends frames on its own 125 MHz clock, a random -50 to
+   +50 ppm off nominal and different on every port, back to back at line rate
+   unless a test spaces them. The wire model records each start delimiter's
+   time in simulation time (ps). The first beat reaches the tap at the first
+   edge of ``clk`` at or after the delimiter plus ``RX_LATENCY``, and
+   ``rx_offset`` carries the remainder. Later beats follow the octets as they
+   arrive, and a bursty mode holds beats for up to ``MAX_FRAME_GAP`` cycles.
+   ``RX_LATENCY`` is 300 to 900 ns, random per port.
+
+Transmit MAC and wire
+   Each MAC runs on its own drifting 125 MHz clock with a buffer of eight
+   beats and random ``tx_out_tready`` stalls. It takes a first beat only when
+   its delimiter can leave within one ``clk`` period of ``TX_LATENCY`` after
+   acceptance, sends the delimiter on its next clock edge, records that time
+   and presents the offset on ``tx_out_offset`` exactly ``TX_OFFSET_DELAY``
+   cycles later (random values in every other cycle). ``TX_LATENCY`` is 200 to
+   700 ns. The MAC ends a frame as errored on a null abort beat, ignores one
+   when idle, reports an underrun and fails the test if a frame goes on after
+   a reset without the abort beat.
+
+Time of day
+   ``tod_ns`` is the floor of simulation time in ns plus a base whose low 48
+   bits wrap about 2 ms into a test, so both wrap cases of the residence
+   arithmetic occur. Tests can step it forward or backward at a chosen cycle
+   or let it drift at a rate inside ``TOD_STEP_MIN`` to ``TOD_STEP_MAX``.
+   Because edges fall on a quarter or three quarters of a ns, the floor puts
+   up to 0.75 ns into a wire time and up to 0.5 ns into a correction.
+
+Switch
+   The switch matches each stamp with the oldest frame of its port whose
+   tlast came before it, treats a stamp lost to a reset as not valid, and
+   releases each copy to its egress ports after a residence of random length.
+   Host frames (ingress port 8) carry the one-step and capture flags and a
+   tag. On every beat but the first the sideband is random apart from a clear
+   start bit, and while ``tx_in_tvalid`` is low every field is random.
+
+PTP nodes
+   The test helpers make a grandmaster (one-step Sync, two-step Sync with
+   Follow_Up, Announce), slaves (Delay_Req, answered by Delay_Resp), peers
+   (Pdelay_Req, and one-step Pdelay_Resp with the turnaround in
+   correctionField after a cable delay of 20 to 400 ns) and plain, PTP over
+   UDP and version 1 frames. The host side answers a captured Pdelay_Req with
+   a one-step Pdelay_Resp whose sideband time is the record's t2, and in P2P
+   measures each link from t1, t4 and the peer's turnaround.
+
+Checks beyond the model
+   The wire check compares every corrected correctionField's increase with
+   the delimiter-to-delimiter time on the wire, plus ``LINK_DELAY`` for P2P
+   Sync, and fails above 1 ns. Capture records are also compared with the
+   wire times of their frames. At the end of a test, the frames before and
+   after the engine are written to ``<build>/pcap/<test>_in.pcap`` and
+   ``_out.pcap``, and tshark must decode the same ``ptp.v2.messagetype``,
+   ``ptp.v2.domainnumber``, ``ptp.v2.sequenceid``,
+   ``ptp.v2.correction.ns`` and ``ptp.v2.correction.subns`` as the model for
+   every PTP frame. A missing tshark fails the test.
+
+Running the tests
+-----------------
+
+Run the whole list, or one test, with the regression runner::
+
+   DMP_BUILD=build/tcdv python3 dv/run_tests.py --jobs 2 --bench tc_top
+   DMP_BUILD=build/tcdv python3 dv/run_tests.py --jobs 2 --test tc_top_line_rate
+
+Each test prints its progress with the cycle number, one ``MEASURE`` line
+with its figures and ``TEST PASSED`` or ``TEST FAILED``. You can run the
+built bench directly with ``+TEST=<name>`` and ``+verilator+seed+<n>``.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - What it covers
+     - Target
+   * - ``tc_top_smoke``
+     - One frame of each kind, with and without tags
+     -
+   * - ``tc_top_registers``
+     - Reset value, access type and ``pslverr`` of every offset up to
+       0x3FC and a few beyond, partial strobes, write-one-to-clear, the
+       counter clear and an empty pop
+     -
+   * - ``tc_top_e2e``
+     - Grandmaster, slaves and peers across the switch in E2E mode, with the
+       FCS on the stream and without it, and with the domain filter
+     -
+   * - ``tc_top_p2p``
+     - Link delays measured by the host and written to ``LINK_DELAY``, Sync
+       from two grandmasters, Delay_Req unchanged, peer requests answered by
+       the host
+     -
+   * - ``tc_top_host_one_step``
+     - One-step Pdelay_Resp turnaround against the wire, two-step answers
+       with Follow_Up, transmit and receive records
+     -
+   * - ``tc_top_disabled``
+     - ``ENABLE`` clear: every frame unchanged, tuser passed, stamps issued,
+       no records
+     -
+   * - ``tc_top_line_rate``
+     - All eight ports at line rate with 64-octet frames, residences of 0 to
+       1 ms, MAC stalls and drifting clocks, E2E and then P2P
+     - 1
+   * - ``tc_top_latency``
+     - Busy streams with the MACs always ready: every beat leaves
+       ``DELAY_CYCLES`` after it came in
+     - 2
+   * - ``tc_top_stamps``
+     - All eight taps at line rate with 64-octet frames of every class
+     - 3
+   * - ``tc_top_capture``
+     - Event messages of every type on every port with the host reading as
+       it goes: records equal the model's, none lost
+     - 4
+   * - ``tc_top_capture_full``
+     - 1,200 records with no reads: the queue holds 1,024 and counts every
+       drop, then reads back in order
+     - 4
+   * - ``tc_top_time_step``
+     - Forward and backward steps and four steps in a row with event
+       messages in flight on every port, then a drifting ``tod_ns``
+     -
+   * - ``tc_top_invalid_stamp``
+     - First beats one to eight idle cycles after reset (only the eighth
+       arms the tap), frames back to back after a tlast, host frames with an
+       invalid stamp
+     -
+   * - ``tc_top_config_change``
+     - Writes of ``TX_LATENCY``, ``MAX_RESIDENCE`` and ``CTRL`` whose access
+       phase falls 0 to 2 cycles before the next frame's first beat
+     -
+   * - ``tc_top_saturation``
+     - Residence over ``MAX_RESIDENCE``, correctionField near the positive
+       limit and negative
+     -
+   * - ``tc_top_damaged``
+     - Bad FCS and tuser on event messages, odd lengths, frames ending inside
+       the header or the correctionField, with and without the FCS
+     -
+   * - ``tc_top_reset_mid_traffic``
+     - Reset with every tap, transmit stream and MAC in mid-frame, checking
+       the abort beats, the dropped fragments and the traffic after it
+     -
+   * - ``tc_top_reset_idle``
+     - Two resets while idle, each with a tap beat, a transmit first beat and
+       an APB access in the first cycle after reset
+     -
+   * - ``tc_top_random``
+     - Six phases of random mode, FCS option and domain filter with random
+       traffic, faults, host frames, register writes, a step and a reset
+     -
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 20 30
+
+   * - Target
+     - Requirement
+     - Test
+     - Measure line
+   * - 1
+     - Every corrected correctionField equals the model's to the bit and is
+       within 1 ns of the wire's delimiter-to-delimiter time
+     - ``tc_top_line_rate``
+     - ``tc_line_rate_wire_error_max_ns``, ``messages``
+   * - 2
+     - The corrector adds exactly ``DELAY_CYCLES`` on a busy stream
+     - ``tc_top_latency``
+     - ``tc_latency_min``, ``latency_max``
+   * - 3
+     - Every stamp exactly ``STAMP_LATENCY`` after tlast, zero variation
+     - ``tc_top_stamps``
+     - ``tc_stamps``, ``variation``
+   * - 4
+     - Records equal the model's in content and order, none lost but by a
+       full queue, every loss counted
+     - ``tc_top_capture``, ``tc_top_capture_full``
+     - ``tc_capture_records``, ``dropped``
+
+Cover points
+------------
+
+The class ``dmp_tc_cover`` samples the model's frames and records, and the
+module ``dmp_tc_coverage``, bound into ``dmp_tc_top``, samples the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Covergroup
+     - Bins
+   * - ``tc_frame_cg``
+     - Result (unchanged, corrected, saturated) crossed with each event
+       message type, the message type (each event type, general, other)
+       crossed with the mode, the source (port, host one-step, host
+       two-step) and ``ENABLE``
+   * - ``tc_saturate_cg``
+     - Each reason for saturation: invalid stamp, epoch, residence, overflow
+   * - ``tc_walk_cg``
+     - Tags (none, 802.1Q, HSR, both) crossed with correction, odd length
+       crossed with correction, damage crossed with the FCS option
+   * - ``tc_record_cg``
+     - Receive records of each event type, transmit records of each event
+       type and of general messages
+   * - ``tc_event_cg``
+     - Abort beat in mid-frame and when idle, dropped fragment, invalid
+       stamp corrected, dropped record, forward and backward step, access
+       and tap and transmit first beats in the first cycle after reset,
+       register write next to a first beat, full queue
+   * - ``tc_port_cg``
+     - Valid and invalid stamps, stamp classes, null abort taken, stall on a
+       first beat and inside a frame, odd last beat, errored output, input
+       held by ``tx_in_tready``, tap error
+   * - ``tc_apb_cg``
+     - Read and write with and without ``pslverr``, an access in the first
+       cycle after reset, ``irq`` high and low
+
+Readings of the specification
+-----------------------------
+
+The model takes these readings where the specification leaves a choice.
+
+* A frame is a PTP message for the stamp class when the stream octets, FCS
+  included, hold the whole common header. For the correction rule only the
+  EtherType and versionPTP are asked, as the Correction section says.
+* ``LINK_DELAY`` is unsigned and is added as 32 bits.
+* A frame with ``FCS_PRESENT`` set and fewer than four octets is not
+  generated, because the specification does not say what happens to it.
+* ``INT_STATUS.CAPTURE_LEVEL`` compares the level with
+  ``CAPTURE_THRESHOLD``, and its cycle lies between the record's entry and
+  the cycle in which the record counts in ``CAPTURE_LEVEL``.
+* While the queue holds only records that are not readable yet, the model
+  checks that ``CAPTURE_WORD3.VALID`` is clear and does not check the other
+  words.
+* A step is looked for from the cycle after the first cycle after reset, so
+  the epoch is 0 in that first cycle.
