@@ -92,13 +92,14 @@ HSR/PRP engine
 
 * The HSR/PRP engine is synthesized and timed (``make synth
   SYNTH_TOP=dmp_hsr_top``) but not laid out.
+* The age stamp wrap is simulated at a stamp unit of 8 cycles (bench
+  ``hsr_table_wrap``), not at the default of 4,096 cycles, whose wrap takes
+  268 million cycles.
 * The Murphi models set no ``seen`` flag from a head token that does not
   forward, where the specification sets it. ``seen`` feeds only the
   counters and the live-eviction rule. The pipeline model takes errored
   frames and runts on port A only, and the message model has one remote and
   one own key, to stay within five minutes.
-* The age stamp roll-over (16 bits of 4,096 cycles, about 3.4 s) is not
-  simulated.
 * The mutants of the HSR/PRP slot scheduler and register block (``m031`` to
   ``m034``, ``m038``, ``m040``, ``m046``, ``m049``, ``m051``, ``m052``,
   ``m054`` and ``m055``) are not run by ``make mutants``. Four of them

@@ -349,7 +349,10 @@ whole key, and a hit is an exact compare of all 64 bits.
 An entry has the flags ``seen_a``, ``seen_b``, ``sent_a``, ``sent_b``,
 ``delivered`` and ``own``, and a 16-bit age stamp. It is free when no flag is
 set. The stamp is bits 27:12 of a cycle counter that starts at 0 when ``ready``
-rises, so one unit is 4,096 cycles (51.2 us). A token stamps and compares
+rises, so one unit is 4,096 cycles (51.2 us). The parameter ``STAMP_UNIT``
+of ``dmp_hsr_top`` (default 4,096) changes the unit for testbenches that take
+the stamp through its wrap, and every other value leaves this specification's
+time scale. A token stamps and compares
 ages with the counter of its decision cycle, two cycles after its slot. An entry is expired when the
 current stamp minus its stamp, modulo 2^16, is at least ``FORGET_TIME``. An
 expired entry never matches, even before the sweeper frees it, so a copy

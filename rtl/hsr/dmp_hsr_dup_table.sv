@@ -3,7 +3,8 @@
 module dmp_hsr_dup_table
   import dmp_hsr_pkg::*;
 #(
-    parameter int unsigned BUCKETS = NUM_BUCKETS
+    parameter int unsigned BUCKETS    = NUM_BUCKETS,
+    parameter int unsigned STAMP_UNIT = STAMP_UNIT_CYCLES
 ) (
     input logic clk,
     input logic rst_n,
@@ -135,7 +136,8 @@ module dmp_hsr_dup_table
 
   // Initialization, flush, age and sweep
   dmp_hsr_table_control #(
-      .BUCKETS(BUCKETS)
+      .BUCKETS   (BUCKETS),
+      .STAMP_UNIT(STAMP_UNIT)
   ) u_control (
       .clk                   (clk),
       .rst_n                 (rst_n),

@@ -36,7 +36,7 @@ package dmp_hsr_pkg;
   localparam int unsigned KEY_W = MAC_W + SEQ_W;
   localparam int unsigned TAG_W = KEY_W - BUCKET_W;
   localparam int unsigned AGE_W = 16;
-  localparam int unsigned AGE_UNIT_SHIFT = 12;
+  localparam int unsigned STAMP_UNIT_CYCLES = 4096;
   localparam int unsigned FORGET_W = 15;
   localparam logic [FORGET_W-1:0] FORGET_TIME_RESET = 15'd7813;
 

@@ -3,8 +3,9 @@
 module dmp_hsr_table_control
   import dmp_hsr_pkg::*;
 #(
-    parameter  int unsigned BUCKETS   = NUM_BUCKETS,
-    localparam int unsigned ADDRESS_W = $clog2(BUCKETS)
+    parameter  int unsigned BUCKETS    = NUM_BUCKETS,
+    parameter  int unsigned STAMP_UNIT = STAMP_UNIT_CYCLES,
+    localparam int unsigned ADDRESS_W  = $clog2(BUCKETS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +26,9 @@ module dmp_hsr_table_control
     output logic [ADDRESS_W-1:0] sweep_address
 );
 
-  localparam int unsigned AGE_COUNT_W = AGE_W + AGE_UNIT_SHIFT;
+  // The stamp unit is a power of two, so the stamp is the top bits of the cycle count
+  localparam int unsigned STAMP_SHIFT = $clog2(STAMP_UNIT);
+  localparam int unsigned AGE_COUNT_W = AGE_W + STAMP_SHIFT;
   localparam int unsigned FLUSH_COUNT_W = ADDRESS_W + 1;
 
   // The two drain cycles keep every token whose read met the flush out of the table.
@@ -88,11 +91,11 @@ module dmp_hsr_table_control
       stamp_next_q <= '0;
     end else if (ready_q) begin
       age_count_q  <= age_count_next;
-      stamp_next_q <= AGE_W'((age_count_q + AGE_COUNT_W'(2)) >> AGE_UNIT_SHIFT);
+      stamp_next_q <= AGE_W'((age_count_q + AGE_COUNT_W'(2)) >> STAMP_SHIFT);
     end
   end
 
-  assign stamp_now  = age_count_q[AGE_COUNT_W-1:AGE_UNIT_SHIFT];
+  assign stamp_now  = age_count_q[AGE_COUNT_W-1:STAMP_SHIFT];
   assign stamp_next = stamp_next_q;
 
   // Step the sweeper one bucket per sweep token

@@ -2,7 +2,9 @@
 
 module dmp_hsr_top
   import dmp_hsr_pkg::*;
-(
+#(
+    parameter int unsigned STAMP_UNIT = STAMP_UNIT_CYCLES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -125,7 +127,9 @@ module dmp_hsr_top
   );
 
   // Duplicate table
-  dmp_hsr_dup_table u_dup_table (
+  dmp_hsr_dup_table #(
+      .STAMP_UNIT(STAMP_UNIT)
+  ) u_dup_table (
       .clk                       (clk),
       .rst_n                     (core_rst_n),
       .regs_units_config         (regs_units_config),

@@ -8,11 +8,28 @@ result on ``table_verdict_result_s3``. The unit also runs the
 initialization pass, the flush, the sweeper, the age counter, the
 sequence counter of frames from I and the head-outcome store.
 
-The module has one parameter, ``BUCKETS`` (default 1,024). The bucket index
-is the low ``$clog2(BUCKETS)`` bits of the 10-bit bucket, so you can run the
-unit with a small table for formal proofs. Below 1,024 buckets the stored tag
-no longer gives back the whole key, so use reduced sizes only where key
-aliasing does not matter.
+The module has two parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``BUCKETS``
+     - 1,024
+     - Number of buckets. The bucket index is the low ``$clog2(BUCKETS)``
+       bits of the 10-bit bucket, so you can run the unit with a small table
+       for formal proofs. Below 1,024 buckets the stored tag no longer gives
+       back the whole key, so use reduced sizes only where key aliasing does
+       not matter.
+   * - ``STAMP_UNIT``
+     - 4,096
+     - Cycles of one age stamp unit, a power of two. ``dmp_hsr_top`` passes
+       its own ``STAMP_UNIT`` down. A small unit lets a testbench take the
+       16-bit stamp through its wrap in simulation. ``FORGET_TIME`` counts in
+       this unit, so only the default meets the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -51,7 +68,8 @@ Storage
        port and parity
    * - Age counter
      - 28 bits
-     - Counts cycles from ``ready``. The stamp is bits 27:12.
+     - Counts cycles from ``ready``. The stamp is bits 27:12 (16 bits above
+       ``$clog2(STAMP_UNIT)``).
    * - Sequence counter
      - 16 bits
      - Next SeqNr of a frame from I, with a pending host write
@@ -223,7 +241,7 @@ at least every second maintenance slot and visits every bucket within
 
 .. code-block:: sh
 
-   DMP_BUILD=build/table python3 dv/run_tests.py --bench hsr_table --jobs 2
+   DMP_BUILD=build/table python3 dv/run_tests.py --bench 'hsr_table*' --jobs 2
 
 .. list-table::
    :header-rows: 1
@@ -278,6 +296,14 @@ at least every second maintenance slot and visits every bucket within
    * - ``table_random``
      - Random token streams of A, B and I on fixed seeds, mode and
        configuration phases, flushes, host reads and counter writes
+   * - ``table_stamp_wrap``
+     - Bench ``hsr_table_wrap``, built with ``STAMP_UNIT`` = 8. Two wraps of
+       the stamp, each with random traffic and host reads before and after
+       it, and one bucket filled from 5 units before to 8 units after the
+       wrap, in PRP at the first wrap and HSR at the second. The sixth insert
+       evicts the oldest entry from before the wrap, copies of the entries
+       just before and just after the wrap are duplicates, and a copy after
+       an entry expired across the wrap is a first copy
 
 The SymbiYosys job ``dv/formal/dmp_hsr_forwarding.sby`` (run by
 ``make formal``) proves by k-induction of depth 12, with 4 buckets, that every

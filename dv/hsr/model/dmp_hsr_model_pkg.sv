@@ -356,9 +356,13 @@ package dmp_hsr_model_pkg;
     // decision is made
     int stamp_delay;
 
+    // Cycles of one age stamp unit, as the engine under test is built
+    longint stamp_unit;
+
     function new();
       trace = $test$plusargs("MODEL_TRACE");
       stamp_delay = 2;
+      stamp_unit = STAMP_UNIT_CYCLES;
       in_reset = 1'b1;
       reset_state();
     endfunction
@@ -430,7 +434,7 @@ package dmp_hsr_model_pkg;
     endfunction
 
     function bit [AGE_W-1:0] stamp_at(longint cycle);
-      return AGE_W'((cycle + stamp_delay - ready_cycle) >> AGE_UNIT_SHIFT);
+      return AGE_W'((cycle + stamp_delay - ready_cycle) / stamp_unit);
     endfunction
 
     function bit ready_at(longint cycle);

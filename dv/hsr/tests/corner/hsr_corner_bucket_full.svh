@@ -1,7 +1,7 @@
 // A bucket full of live entries
 
 class hsr_corner_bucket_full extends dmp_hsr_corner_test;
-  localparam int UNIT = 1 << AGE_UNIT_SHIFT;
+  localparam int UNIT = STAMP_UNIT_CYCLES;
 
   function new(dmp_hsr_env env, string name);
     super.new(env, name);

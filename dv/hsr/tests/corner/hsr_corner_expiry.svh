@@ -1,7 +1,7 @@
 // Entries expiring between the two copies
 
 class hsr_corner_expiry extends dmp_hsr_corner_test;
-  localparam int UNIT = 1 << AGE_UNIT_SHIFT;
+  localparam int UNIT = STAMP_UNIT_CYCLES;
   localparam int SWEEP = NUM_BUCKETS * SLOT_PERIOD;
 
   function new(dmp_hsr_env env, string name);
@@ -62,8 +62,8 @@ class hsr_corner_expiry extends dmp_hsr_corner_test;
       progress($sformatf("%s: copies within and after a forget time of 2 units", mode_name));
 
       // Second copy after the entry expired but before the sweeper reached its bucket
-      boundary = env.model.ready_cycle + (((env.cycle() + 200 - env.model.ready_cycle) >>
-          AGE_UNIT_SHIFT) + 2) * UNIT;
+      boundary = env.model.ready_cycle
+          + ((env.cycle() + 200 - env.model.ready_cycle) / UNIT + 2) * UNIT;
       bucket = bucket_swept_after(boundary, 3000);
       seq = dmp_hsr_seq_in_bucket(node(51), 6'h11, BUCKET_W'(bucket));
       first = env.send_at(PORT_A, copy_of(prp, PORT_A, node(51), seq), env.cycle() + 150);

@@ -1,7 +1,7 @@
 // Counterexamples and decisions of the Murphi models
 
 class hsr_corner_model_cases extends dmp_hsr_corner_test;
-  localparam int UNIT = 1 << AGE_UNIT_SHIFT;
+  localparam int UNIT = STAMP_UNIT_CYCLES;
 
   function new(dmp_hsr_env env, string name);
     super.new(env, name);
@@ -9,8 +9,8 @@ class hsr_corner_model_cases extends dmp_hsr_corner_test;
 
   // First cycle at or after earliest that lies at an offset into an age unit
   function longint unit_offset(longint earliest, int offset);
-    longint unit_start = env.model.ready_cycle + (((earliest - env.model.ready_cycle) >>
-        AGE_UNIT_SHIFT) + 1) * UNIT;
+    longint unit_start = env.model.ready_cycle
+        + ((earliest - env.model.ready_cycle) / UNIT + 1) * UNIT;
     return unit_start + offset;
   endfunction
 

@@ -5,7 +5,6 @@ package dmp_hsr_table_reference_pkg;
 
   localparam int unsigned WAYS = 5;
   localparam int unsigned FLUSH_DISABLED_CYCLES = 1026;
-  localparam longint STAMP_UNIT = 4096;
 
   typedef struct {
     bit        used;
@@ -56,12 +55,14 @@ package dmp_hsr_table_reference_pkg;
     bit              [14:0] forget_time;
     bit                     untagged_deliver;
     bit              [15:0] now_stamp;
+    longint                 stamp_unit;
 
     // Events of the decision in progress
     dmp_hsr_events_t        events;
 
-    function new(int unsigned buckets);
-      this.buckets  = buckets;
+    function new(int unsigned buckets, longint stamp_unit);
+      this.buckets    = buckets;
+      this.stamp_unit = stamp_unit;
       table_entries = new[buckets];
       reset();
     endfunction
@@ -227,7 +228,7 @@ package dmp_hsr_table_reference_pkg;
       bit                       seen_before;
       bit                [15:0] seq;
 
-      now_stamp = 16'((cycle - ready_cycle) / STAMP_UNIT);
+      now_stamp = 16'((cycle - ready_cycle) / stamp_unit);
       events = '0;
       host_read = 0;
       host_data = '0;

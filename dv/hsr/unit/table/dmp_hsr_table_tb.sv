@@ -1,14 +1,17 @@
 // Duplicate table unit testbench
 
-module dmp_hsr_table_tb;
+module dmp_hsr_table_tb
   import dmp_hsr_pkg::*;
   import dmp_hsr_table_reference_pkg::*;
+#(
+    parameter int unsigned STAMP_UNIT = STAMP_UNIT_CYCLES
+);
 
   localparam int unsigned BUCKETS = NUM_BUCKETS;
   localparam int unsigned ERROR_PRINT_LIMIT = 20;
   localparam int unsigned DECIDE_DELAY = 2;
   localparam int unsigned RESULT_DELAY = 3;
-  localparam longint unsigned UNIT = 4096;
+  localparam longint unsigned UNIT = STAMP_UNIT;
   localparam int unsigned POOL_BUCKETS = 4;
   localparam int unsigned POOL_KEYS = 48;
   localparam int unsigned SOURCES = 5;
@@ -74,7 +77,8 @@ module dmp_hsr_table_tb;
   dmp_hsr_result_t        table_verdict_result_s3;
 
   dmp_hsr_dup_table #(
-      .BUCKETS(BUCKETS)
+      .BUCKETS   (BUCKETS),
+      .STAMP_UNIT(STAMP_UNIT)
   ) u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -573,7 +577,7 @@ module dmp_hsr_table_tb;
     regs_table_seq_write_valid = 1'b0;
     regs_table_seq_write_value = '0;
     sched_table_token_s0 = '0;
-    reference = new(BUCKETS);
+    reference = new(BUCKETS, STAMP_UNIT);
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "table_random";
     $display("test %s", test_name);

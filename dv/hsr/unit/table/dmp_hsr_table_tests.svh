@@ -1385,6 +1385,108 @@ task automatic test_slot_pairs();
   set_config(FORGET_TIME_RESET, 0);
 endtask
 
+// Forget time of the stamp wrap test, in units
+localparam int unsigned WRAP_FORGET = 32;
+
+// Fill one bucket with entries from 5 units before to 8 units after a wrap of the stamp
+task automatic stamp_wrap_bucket(longint boundary, dmp_hsr_mode_e mode);
+  int unsigned     bucket;
+  key_t            keys        [$];
+  int              end_ids     [6];
+  int              copy_ids    [3];
+  longint          decide_after[6];
+  int              head_id;
+  frame_t          frame;
+  dmp_hsr_bucket_t data;
+
+  // Place each insert by the cycle after which its A-end token is decided
+  decide_after = '{
+      boundary - 5 * UNIT,
+      boundary - 2 * UNIT,
+      boundary - 12,
+      boundary,
+      boundary + 2 * UNIT,
+      boundary + 8 * UNIT
+  };
+  bucket = $urandom_range(BUCKETS - 1);
+  while (cycle < boundary - 6 * longint'(UNIT) - 40) wait_cycles(1);
+  $display("cycle %0d: entries around the wrap at cycle %0d in bucket %0d, mode %0d", cycle,
+           boundary, bucket, mode);
+  for (int index = 0; index < 6; index++) begin
+    keys.push_back(key_in_bucket({16'h0800, 16'(index), 16'h3c3c}, bucket, 6'(index)));
+    frame = default_frame(0, keys[index]);
+    frame.mode = mode;
+    frame.hsr_tagged = mode == MODE_HSR;
+    frame.with_head = 0;
+    frame.cut_through = 0;
+    frame.end_at = slot_cycle(2, decide_after[index] - DECIDE_DELAY) - cycle;
+    send_frame(frame, head_id, end_ids[index]);
+  end
+  wait_idle();
+
+  // The sixth insert evicts the oldest stamp, the one from before the wrap
+  check(result_of(end_ids[5]).events.live_evict, "insert after the wrap evicts a live entry");
+  read_bucket(bucket, data);
+  check(ways_holding(data, keys[0]) == 0, "oldest entry from before the wrap evicted");
+  for (int index = 1; index < 6; index++) begin
+    check(ways_holding(data, keys[index]) == 1, $sformatf("entry %0d kept across the wrap", index));
+  end
+
+  // Copies on B of the entries just before and just after the wrap are duplicates
+  for (int index = 0; index < 2; index++) begin
+    frame = default_frame(1, keys[index+2]);
+    frame.mode = mode;
+    frame.hsr_tagged = mode == MODE_HSR;
+    frame.with_head = 0;
+    frame.cut_through = 0;
+    run_frame(frame, head_id, copy_ids[index]);
+    check(result_of(copy_ids[index]).reason == REASON_DUPLICATE, $sformatf(
+          "copy of entry %0d within the forget time is a duplicate", index + 2));
+  end
+
+  // A copy after the entry from before the wrap expired is a first copy
+  frame = default_frame(1, keys[1]);
+  frame.mode = mode;
+  frame.hsr_tagged = mode == MODE_HSR;
+  frame.with_head = 0;
+  frame.cut_through = 0;
+  frame.end_at = boundary + longint'(WRAP_FORGET + 2) * UNIT - cycle;
+  send_frame(frame, head_id, copy_ids[2]);
+  wait_idle();
+  expect_result("copy after its entry expired across the wrap", copy_ids[2], 0,
+                mode == MODE_HSR ? dest_of(1, 0, 1) : dest_of(0, 0, 1), EDIT_STRIP, REASON_ACCEPT);
+  read_bucket(bucket, data);
+endtask
+
+// Two wraps of the 16-bit stamp at a small stamp unit
+task automatic test_stamp_wrap();
+  longint wrap_cycles;
+  wrap_cycles = longint'(UNIT) << AGE_W;
+  if (UNIT > 64) begin
+    fail($sformatf("stamp unit of %0d cycles, run this test on bench hsr_table_wrap", UNIT));
+    return;
+  end
+  $display("cycle %0d: stamp unit %0d cycles, one wrap %0d cycles", cycle, UNIT, wrap_cycles);
+  set_config(WRAP_FORGET, 0);
+  for (int wrap = 1; wrap <= 2; wrap++) begin
+    longint boundary;
+    boundary = ready_cycle + longint'(wrap) * wrap_cycles;
+
+    // Random traffic and host reads up to just before the wrap
+    while (cycle < boundary - 30000) wait_cycles(1);
+    random_traffic(28000, 40, 0);
+    wait_idle();
+
+    stamp_wrap_bucket(boundary, wrap == 1 ? MODE_PRP : MODE_HSR);
+
+    // Random traffic after the wrap, on entries with small stamps
+    random_traffic(20000, 40, 0);
+    wait_idle();
+    $display("cycle %0d: wrap %0d passed, stamp now %04h", cycle, wrap, u_dut.u_control.stamp_now);
+  end
+  set_config(FORGET_TIME_RESET, 0);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "table_init": test_init();
@@ -1404,6 +1506,7 @@ task automatic run_test(string name);
     "table_random": test_random();
     "table_model_cases": test_model_cases();
     "table_slot_pairs": test_slot_pairs();
+    "table_stamp_wrap": test_stamp_wrap();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
