@@ -175,8 +175,10 @@ Results
 -------
 
 Measured by ``make synth`` on the full design at 80 MHz, on the RTL with the
-registered state stage and supervision boundaries. The cell count and the
-areas are those of the timed netlist, after the buffer trees are rebuilt.
+registered scheduler token. The cell count and the areas are those of the
+timed netlist, after the buffer trees are rebuilt. The netlist has about
+6,200 cells fewer than before the change, which removed the 2,512 flops of
+the scheduler's descriptor copy.
 
 .. list-table::
    :header-rows: 1
@@ -185,9 +187,9 @@ areas are those of the timed netlist, after the buffer trees are rebuilt.
    * - Quantity
      - Value
    * - Cells
-     - 106,990, of which 22 SRAM macros
+     - 100,776, of which 22 SRAM macros
    * - Logic area
-     - 2,080,405 um²
+     - 1,921,502 um²
    * - Macro area
      - 3,238,840 um²
 
@@ -201,12 +203,12 @@ areas are those of the timed netlist, after the buffer trees are rebuilt.
      - Hold, slow
      - Hold, fast
    * - ``input``
-     - 2.43
+     - 2.50
      - 4.35
      - 0.37
      - 0.33
    * - ``output``
-     - 3.79
+     - 3.80
      - 4.35
      - 0.29
      - 0.13
@@ -216,18 +218,19 @@ areas are those of the timed netlist, after the buffer trees are rebuilt.
      - 6.38
      - 2.36
    * - ``asynchronous``
-     - 11.01
+     - 11.02
      - 11.73
      - 1.00
      - 0.42
    * - ``core_clk``
-     - 4.56
-     - 9.03
+     - 4.40
+     - 8.94
      - -0.59
      - -0.22
 
 Setup is met at both corners. The tightest paths at the slow corner are
-listed below.
+listed below. No path of the slot scheduler is among the five worst of any
+group.
 
 .. list-table::
    :header-rows: 1
@@ -238,21 +241,25 @@ listed below.
      - Logic
      - Slack (ns)
    * - ``input``
-     - ``tod_ns`` to ``u_regs.u_irq.age_low_q``
-     - Head age subtract of the QUEUE_AGE interrupt source
-     - 2.43
+     - ``tap_tdata`` to the walker's ``walker_parser_nds_com``
+     - BER walker field decode
+     - 2.50
    * - ``output``
-     - ``penable`` to ``prdata``
-     - APB read data gate
-     - 3.79
+     - ``pwdata`` to ``pslverr``
+     - APB access checks
+     - 3.80
    * - ``sram_read``
-     - Deadline macro to ``u_supervision.sweep_word_sw2``
+     - Deadline macro to ``u_supervision.sweep_read_word_sw2``
      - Macro clock-to-output, no logic
      - 4.50
    * - ``core_clk``
      - Walker ``walker_parser_dst_mac`` to parser ``parser_sched_desc_p2``
      - Bucket hashes of the key
-     - 4.56
+     - 4.40
+
+The run before the scheduler change had 106,990 cells, 2,080,405 um² of
+logic and +2.43 ns of worst setup slack, on ``tod_ns`` into the head age of
+the QUEUE_AGE interrupt source.
 
 The negative hold slack of ``core_clk`` is at the data inputs of the SRAM
 macros, which need 0.85 ns of hold at the slow corner and 0.33 ns at the
