@@ -111,7 +111,3 @@ HSR/PRP engine
   the table never reads. The block's two waivers are taken by the parser's
   ``m041`` and ``m057``, so these four stay unwaived and the two units stay
   out of ``MUTANT_UNITS``. The other eight were killed in a run of all 30.
-* The HSR/PRP corner testbench top (``dv/hsr/tests/corner/tb_hsr_corner.sv``)
-  repeats the clock, reset and instance code of ``dv/hsr/tb/tb_hsr_top.sv``,
-  and the head and end holding logic of ``dmp_hsr_verdict`` are two copies of
-  one pattern rather than one parameterized block.

@@ -12,11 +12,12 @@ cover: depth 40
 smtbmc bitwuzla
 
 [script]
-read_slang dmp_hsr_pkg.sv dmp_hsr_scheduler.sv dmp_hsr_verdict.sv dmp_hsr_slot_properties.sv --top dmp_hsr_slot_properties
+read_slang dmp_hsr_pkg.sv dmp_hsr_scheduler.sv dmp_hsr_verdict_hold.sv dmp_hsr_verdict.sv dmp_hsr_slot_properties.sv --top dmp_hsr_slot_properties
 prep -top dmp_hsr_slot_properties
 
 [files]
 ../../rtl/hsr/dmp_hsr_pkg.sv
 ../../rtl/hsr/dmp_hsr_scheduler.sv
+../../rtl/hsr/dmp_hsr_verdict_hold.sv
 ../../rtl/hsr/dmp_hsr_verdict.sv
 dmp_hsr_slot_properties.sv

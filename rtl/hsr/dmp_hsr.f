@@ -7,6 +7,7 @@ rtl/hsr/dmp_hsr_head_outcome.sv
 rtl/hsr/dmp_hsr_table_control.sv
 rtl/hsr/dmp_hsr_table_decide.sv
 rtl/hsr/dmp_hsr_dup_table.sv
+rtl/hsr/dmp_hsr_verdict_hold.sv
 rtl/hsr/dmp_hsr_verdict.sv
 rtl/hsr/dmp_hsr_regs.sv
 rtl/hsr/dmp_hsr_top.sv

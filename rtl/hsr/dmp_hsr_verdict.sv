@@ -40,20 +40,13 @@ module dmp_hsr_verdict
     logic [LSDU_W-1:0] lsdu_size;
   } end_fields_t;
 
-  // Holding registers
+  // Holding lanes
   logic         [    NUM_RING-1:0]                  head_capture;
-  logic         [    NUM_RING-1:0]                  head_release;
-  logic         [    NUM_RING-1:0]                  head_hold_valid_q;
-  logic         [    NUM_RING-1:0][     WAIT_W-1:0] head_hold_count_q;
-  head_fields_t [    NUM_RING-1:0]                  head_hold_q;
   head_fields_t                                     head_fields;
-
+  head_fields_t [    NUM_RING-1:0]                  head_verdict;
   logic         [    NUM_TAPS-1:0]                  end_capture;
-  logic         [    NUM_TAPS-1:0]                  end_release;
-  logic         [    NUM_TAPS-1:0]                  end_hold_valid_q;
-  logic         [    NUM_TAPS-1:0][     WAIT_W-1:0] end_hold_count_q;
-  end_fields_t  [    NUM_TAPS-1:0]                  end_hold_q;
   end_fields_t                                      end_fields;
+  end_fields_t  [    NUM_TAPS-1:0]                  end_verdict;
 
   // Counter events
   logic                                             result_valid;
@@ -61,7 +54,6 @@ module dmp_hsr_verdict
   logic         [NUM_COUNTERS-1:0]                  count_event;
   logic         [NUM_COUNTERS-1:0][WAY_COUNT_W-1:0] count_step;
   logic         [NUM_COUNTERS-1:0][    COUNT_W-1:0] count_q;
-
 
   // Decode the result lane
   assign result_valid = table_verdict_result_s3.valid;
@@ -88,101 +80,47 @@ module dmp_hsr_verdict
   end
 
   // Head lanes of A and B
-  for (genvar port = 0; port < NUM_RING; port++) begin : g_head
-    assign head_release[port] = head_hold_valid_q[port] && (head_hold_count_q[port] == '0);
-
-    // Count down to the release edge
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_hold_valid_q[port] <= 1'b0;
-        head_hold_count_q[port] <= '0;
-      end else if (head_capture[port]) begin
-        head_hold_valid_q[port] <= 1'b1;
-        head_hold_count_q[port] <= WAIT_W'(HEAD_HOLD_BASE) - table_verdict_result_s3.slot_wait;
-      end else if (head_release[port]) begin
-        head_hold_valid_q[port] <= 1'b0;
-      end else if (head_hold_valid_q[port]) begin
-        head_hold_count_q[port] <= head_hold_count_q[port] - 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_hold_q[port] <= '0;
-      end else if (head_capture[port]) begin
-        head_hold_q[port] <= head_fields;
-      end
-    end
-
-    // Drive the head verdict, zero between pulses
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        verdict_head_valid[port]   <= 1'b0;
-        verdict_head_forward[port] <= 1'b0;
-        verdict_head_reason[port]  <= REASON_ACCEPT;
-      end else if (head_release[port]) begin
-        verdict_head_valid[port]   <= 1'b1;
-        verdict_head_forward[port] <= head_hold_q[port].forward;
-        verdict_head_reason[port]  <= head_hold_q[port].reason;
-      end else if (verdict_head_valid[port]) begin
-        verdict_head_valid[port]   <= 1'b0;
-        verdict_head_forward[port] <= 1'b0;
-        verdict_head_reason[port]  <= REASON_ACCEPT;
-      end
-    end
-  end
+  dmp_hsr_verdict_hold #(
+      .LANES    (NUM_RING),
+      .FIELDS_W ($bits(head_fields_t)),
+      .HOLD_BASE(HEAD_HOLD_BASE)
+  ) u_head_hold (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .result_capture  (head_capture),
+      .result_slot_wait(table_verdict_result_s3.slot_wait),
+      .result_fields   (head_fields),
+      .verdict_valid   (verdict_head_valid),
+      .verdict_fields  (head_verdict)
+  );
 
   // End lanes of A, B and I
-  for (genvar port = 0; port < NUM_TAPS; port++) begin : g_end
-    assign end_release[port] = end_hold_valid_q[port] && (end_hold_count_q[port] == '0);
+  dmp_hsr_verdict_hold #(
+      .LANES    (NUM_TAPS),
+      .FIELDS_W ($bits(end_fields_t)),
+      .HOLD_BASE(END_HOLD_BASE)
+  ) u_end_hold (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .result_capture  (end_capture),
+      .result_slot_wait(table_verdict_result_s3.slot_wait),
+      .result_fields   (end_fields),
+      .verdict_valid   (verdict_end_valid),
+      .verdict_fields  (end_verdict)
+  );
 
-    // Count down to the release edge
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        end_hold_valid_q[port] <= 1'b0;
-        end_hold_count_q[port] <= '0;
-      end else if (end_capture[port]) begin
-        end_hold_valid_q[port] <= 1'b1;
-        end_hold_count_q[port] <= WAIT_W'(END_HOLD_BASE) - table_verdict_result_s3.slot_wait;
-      end else if (end_release[port]) begin
-        end_hold_valid_q[port] <= 1'b0;
-      end else if (end_hold_valid_q[port]) begin
-        end_hold_count_q[port] <= end_hold_count_q[port] - 1'b1;
-      end
+  // Split the held fields into the verdict ports
+  always_comb begin
+    for (int port = 0; port < NUM_RING; port++) begin
+      verdict_head_forward[port] = head_verdict[port].forward;
+      verdict_head_reason[port]  = head_verdict[port].reason;
     end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        end_hold_q[port] <= '0;
-      end else if (end_capture[port]) begin
-        end_hold_q[port] <= end_fields;
-      end
-    end
-
-    // Drive the end verdict, zero between pulses
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        verdict_end_valid[port]     <= 1'b0;
-        verdict_end_dest[port]      <= '0;
-        verdict_end_edit[port]      <= EDIT_NONE;
-        verdict_end_reason[port]    <= REASON_ACCEPT;
-        verdict_end_seq[port]       <= '0;
-        verdict_end_lsdu_size[port] <= '0;
-      end else if (end_release[port]) begin
-        verdict_end_valid[port]     <= 1'b1;
-        verdict_end_dest[port]      <= end_hold_q[port].dest;
-        verdict_end_edit[port]      <= end_hold_q[port].edit;
-        verdict_end_reason[port]    <= end_hold_q[port].reason;
-        verdict_end_seq[port]       <= end_hold_q[port].seq;
-        verdict_end_lsdu_size[port] <= end_hold_q[port].lsdu_size;
-      end else if (verdict_end_valid[port]) begin
-        verdict_end_valid[port]     <= 1'b0;
-        verdict_end_dest[port]      <= '0;
-        verdict_end_edit[port]      <= EDIT_NONE;
-        verdict_end_reason[port]    <= REASON_ACCEPT;
-        verdict_end_seq[port]       <= '0;
-        verdict_end_lsdu_size[port] <= '0;
-      end
+    for (int port = 0; port < NUM_TAPS; port++) begin
+      verdict_end_dest[port]      = end_verdict[port].dest;
+      verdict_end_edit[port]      = end_verdict[port].edit;
+      verdict_end_reason[port]    = end_verdict[port].reason;
+      verdict_end_seq[port]       = end_verdict[port].seq;
+      verdict_end_lsdu_size[port] = end_verdict[port].lsdu_size;
     end
   end
 

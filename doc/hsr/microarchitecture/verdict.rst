@@ -4,7 +4,23 @@ Verdict stage
 ``dmp_hsr_verdict`` turns each table result into a verdict at a fixed latency
 and keeps the 23 counters. It has five lanes, one per token kind that makes a
 verdict (head of A and B, end of A, B and I). Each lane is a holding register
-with a countdown followed by the output flops of its verdict port.
+with a countdown followed by the output flops of its verdict port. The lanes
+are built by ``dmp_hsr_verdict_hold`` (``dmp_hsr_verdict_hold.sv``), which is
+placed twice, once for the two head lanes and once for the three end lanes.
+
+.. list-table:: Parameters of ``dmp_hsr_verdict_hold``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Parameter
+     - Meaning
+   * - ``LANES``
+     - Number of lanes, 2 for the head verdicts and 3 for the end verdicts
+   * - ``FIELDS_W``
+     - Width of the verdict fields that a lane holds
+   * - ``HOLD_BASE``
+     - Countdown start for a slot wait of 0, 11 for both kinds with
+       L_H = L_E = 20
 
 A result of a token with slot wait w arrives in cycle r = t + 7 + w. The lane
 writes it into its holding register at the end of r, loads the countdown with
