@@ -92,9 +92,9 @@ HSR/PRP engine
 
 * The HSR/PRP engine is synthesized and timed (``make synth
   SYNTH_TOP=dmp_hsr_top``) but not laid out.
-* The age stamp wrap is simulated at a stamp unit of 8 cycles (bench
-  ``hsr_table_wrap``), not at the default of 4,096 cycles, whose wrap takes
-  268 million cycles.
+* The age stamp wrap is simulated at stamp units of 8 and 16 cycles
+  (benches ``hsr_table_wrap`` and ``hsr_top_wrap``), not at the default of
+  4,096 cycles, whose wrap takes 268 million cycles.
 * The Murphi models set no ``seen`` flag from a head token that does not
   forward, where the specification sets it. ``seen`` feeds only the
   counters and the live-eviction rule. The pipeline model takes errored

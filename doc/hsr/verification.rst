@@ -31,6 +31,10 @@ them (the corner-case bench ``hsr_corner`` does).
        ``dmp_hsr_model``
    * - ``dv/hsr/tb/dmp_hsr_tb_if.sv``
      - Interface with every port of ``dmp_hsr_top`` and the cycle counter
+   * - ``dv/hsr/tb/dmp_hsr_tb_dut.svh``
+     - Clock, interface and ``dmp_hsr_top`` instance, included by both bench
+       tops. A bench that defines ``DMP_HSR_STAMP_UNIT`` gets an engine with
+       that stamp unit, and the model follows it.
    * - ``dv/hsr/tb/dmp_hsr_tap_driver.svh``
      - One driver per tap: octet arrays as 16-bit beats at an exact cycle,
        gaps, random idle data, the MAC error bit, and frames that break the
@@ -202,6 +206,15 @@ behaviour in every test, so the table lists only what each test adds.
        that the sweeper and expired ways count, full buckets with live
        evictions, host reads and counter reads under traffic, mode changes and
        a flush
+   * - ``hsr_top_read_wrap``
+     - Bench ``hsr_top_wrap`` (stamp unit 16 cycles). Host reads requested
+       for every maintenance slot for more than one wrap of the stamp
+       (1,048,576 cycles), while single copies on A expire with a
+       ``FORGET_TIME`` of 64 units. The B copies of 48 keys come one wrap and
+       8 units after their A copies and must be first copies
+       (``CntDuplicateB`` 0, ``CntRxB`` 48). Sampled ``TABLE_DATA`` words,
+       every verdict and the counters are compared with the model, and the
+       test checks that the reads and the sweeper each got every second slot
 
 Tests of the corner-case bench
 ------------------------------
@@ -313,7 +326,8 @@ fails when a cover point that it requires was not hit.
    * - End token forwards after a disabled head token
      - ``hsr_corner_flush_enable``
    * - Host read of a bucket that a token changed in the same period, sweep
-       that counts several entries seen on one LAN only
+       that counts several entries seen on one LAN only, or a full bucket of
+       them, host read that waits for a sweep
      - ``hsr_top_sweeper``
    * - Take-back that finds its key in another way, good end token that
        misses the entry of its head token
@@ -332,6 +346,9 @@ You run the bench with the regression runner, in a build folder of your
 choice::
 
    DMP_BUILD=build/hsr python3 dv/run_tests.py --bench hsr_top --jobs 2
+
+The stamp wrap test runs on its own build of the bench (``--bench
+hsr_top_wrap``), which defines ``DMP_HSR_STAMP_UNIT=16``.
 
 Add ``+MODEL_TRACE`` to a test's command line to print every decision of the
 model, ``+TRACE`` to print every verdict checked, ``+TRACE_READS`` to print

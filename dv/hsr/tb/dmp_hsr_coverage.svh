@@ -24,6 +24,8 @@ class dmp_hsr_coverage;
   localparam int TABLE_SWEEP_SEVERAL = 5;
   localparam int TABLE_READ_DECIDED = 6;
   localparam int TABLE_FLUSH = 7;
+  localparam int TABLE_SWEEP_FULL = 8;
+  localparam int TABLE_READ_WAITS = 9;
 
   // Take-backs of a bad end token
   localparam int TAKE_BACK_FREE = 0;
@@ -116,6 +118,8 @@ class dmp_hsr_coverage;
       bins sweep_several = {TABLE_SWEEP_SEVERAL};
       bins read_decided = {TABLE_READ_DECIDED};
       bins flush = {TABLE_FLUSH};
+      bins sweep_full = {TABLE_SWEEP_FULL};
+      bins read_waits = {TABLE_READ_WAITS};
     }
   endgroup
 
@@ -193,6 +197,8 @@ class dmp_hsr_coverage;
     point("sweep counts several one-LAN entries", GROUP_TABLE, TABLE_SWEEP_SEVERAL);
     point("host read of a bucket decided in the same period", GROUP_TABLE, TABLE_READ_DECIDED);
     point("flush", GROUP_TABLE, TABLE_FLUSH);
+    point("sweep counts a full bucket of one-LAN entries", GROUP_TABLE, TABLE_SWEEP_FULL);
+    point("host read waits for a sweep", GROUP_TABLE, TABLE_READ_WAITS);
     point("take-back leaves the entry free", GROUP_TAKE_BACK, TAKE_BACK_FREE);
     point("take-back clears flags", GROUP_TAKE_BACK, TAKE_BACK_FLAGS);
     point("take-back in another way", GROUP_TAKE_BACK, TAKE_BACK_OTHER_WAY);

@@ -238,6 +238,7 @@ package dmp_hsr_top_tests_pkg;
   `include "hsr_top_tap_rule.svh"
   `include "hsr_top_maintenance.svh"
   `include "hsr_top_take_back.svh"
+  `include "hsr_top_read_wrap.svh"
 
   function automatic dmp_hsr_top_test create_test(string name, dmp_hsr_env env);
     case (name)
@@ -295,6 +296,10 @@ package dmp_hsr_top_tests_pkg;
       end
       "hsr_top_take_back": begin
         hsr_top_take_back test = new(env);
+        return test;
+      end
+      "hsr_top_read_wrap": begin
+        hsr_top_read_wrap test = new(env);
         return test;
       end
       default: return null;

@@ -135,6 +135,16 @@ class hsr_top_sweeper extends dmp_hsr_top_test;
     env.require_cover('{"sweep counts a full bucket of one-LAN entries"});
     progress($sformatf("bucket %0d of five one-LAN entries swept in one visit", bucket));
 
+    // Write a read just after another read's slot, so that it waits for a sweep
+    env.host.write(REG_TABLE_CMD, 32'h0001_0000 | 32'(bucket));
+    while (env.model.read_pending || env.cycle() < env.model.read_slot + 4) env.wait_cycles(1);
+    env.host.write(REG_TABLE_CMD, 32'h0001_0000 | 32'((bucket + 1) % NUM_BUCKETS));
+    env.wait_cycles(40);
+    env.host.read(REG_STATUS, data);
+    env.host.read(REG_TABLE_DATA + 12'h008, data);
+    env.require_cover('{"host read waits for a sweep"});
+    progress("host read written after a read's slot waits two periods");
+
     // A host read holds the entry that an end token of I inserted in the slot just before
     env.host.write(REG_FORGET_TIME, 32'(FORGET_TIME_RESET));
     read_seq_counter(seq);
