@@ -126,6 +126,12 @@ period 4, whose indexes 2 and 3 hold no subscription. Both counters run with
 period 4, so each subscription meets the slots in one fixed alignment, and the
 two subscriptions are visited in different slot phases.
 
+The model starts at S4, so the token register of the slot scheduler lies
+outside it. That register delays every stage of a token by one cycle against
+the sweeper, which only changes the alignment of slots and sweeper visits.
+In the design the two periods (9 and 1,024) drift against each other, so
+every alignment occurs, and the model checks one of them in either case.
+
 .. list-table:: Pipeline model contents
    :header-rows: 1
    :widths: 30 70
