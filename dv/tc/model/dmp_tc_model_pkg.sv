@@ -781,6 +781,7 @@ package dmp_tc_model_pkg;
     dmp_tc_model_output out_done[NUM_PORTS][$];
     dmp_tc_frame_result results[$];
     int frames_checked;
+    int frames_matched;
     int frames_corrected;
     int frames_saturated;
     int frames_damaged;
@@ -1268,6 +1269,7 @@ package dmp_tc_model_pkg;
         end
       end
       frames_checked++;
+      frames_matched += good;
       if (expected.result == RESULT_CORRECTED) frames_corrected++;
       if (expected.result == RESULT_SATURATED) frames_saturated++;
       if (expected.tuser) frames_damaged++;

@@ -5,6 +5,7 @@ class dmp_tc_pcap;
   int fd;
   int frames;
   dmp_tc_walk_t walks[$];
+  bit whole[$];
 
   function new(string path);
     this.path = path;
@@ -44,7 +45,12 @@ class dmp_tc_pcap;
     put32(octets.size());
     put32(octets.size());
     foreach (octets[i]) $fwrite(fd, "%c", octets[i]);
-    walks.push_back(walk_frame(octets));
+    begin
+      dmp_tc_walk_t walk = walk_frame(octets);
+      int length = walk.ptp ? {octets[walk.header_offset+2], octets[walk.header_offset+3]} : 0;
+      walks.push_back(walk);
+      whole.push_back(walk.ptp && octets.size() >= walk.header_offset + length);
+    end
     frames++;
   endfunction
 
@@ -57,6 +63,7 @@ endclass
 class dmp_tc_tshark_check;
   int errors;
   int compared;
+  int cut_short;
 
   function void fail(string text);
     errors++;
@@ -141,6 +148,12 @@ class dmp_tc_tshark_check;
       end
       walk = pcap.walks[number-1];
       if (!walk.ptp) continue;
+
+      // The dissector gives no field of a message cut short of its messageLength
+      if (!pcap.whole[number-1]) begin
+        cut_short++;
+        continue;
+      end
       compared++;
       if (fields[1] == "") begin
         fail($sformatf(
@@ -179,7 +192,8 @@ class dmp_tc_tshark_check;
     $fclose(fd);
     if (number != pcap.frames)
       fail($sformatf("tshark decoded %0d frames of %0d", number, pcap.frames));
-    $display("tshark: %0d PTP frames of %s agree with the model, %0d differences", compared,
-             pcap.path, errors);
+    $display(
+        "tshark: %0d PTP frames of %s compared with the model, %0d differences, %0d cut short of messageLength not compared",
+        compared, pcap.path, errors, cut_short);
   endfunction
 endclass

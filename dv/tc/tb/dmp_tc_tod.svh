@@ -9,6 +9,7 @@ class dmp_tc_tod;
   // Rate in ns of tod_ns per ns of simulation time, exactly 1 unless drifting
   bit drifting;
   real rate = 1.0;
+  longint drift_from;
 
   // Sum of the steps applied so far
   longint adjust;
@@ -24,6 +25,13 @@ class dmp_tc_tod;
     return 6250.0 + 12500.0 * real'(cycle);
   endfunction
 
+  // Run at rate ns per ns from the given cycle on, with no jump
+  function void drift(longint cycle, real new_rate);
+    drift_from = cycle;
+    rate = new_rate;
+    drifting = 1'b1;
+  endfunction
+
   // Step by size ns from the given cycle on
   function void step_at(longint cycle, longint size);
     step_cycles.push_back(cycle);
@@ -32,8 +40,11 @@ class dmp_tc_tod;
 
   function bit [63:0] value(longint cycle);
     longint unsigned elapsed;
-    if (drifting) elapsed = longint'($floor(edge_ps(cycle) * rate / 1000.0));
-    else elapsed = (64'(cycle) * 64'd12500 + 64'd6250) / 64'd1000;
+    elapsed = (64'(cycle) * 64'd12500 + 64'd6250) / 64'd1000;
+    if (drifting && cycle > drift_from)
+      elapsed = (64'(drift_from) * 64'd12500 + 64'd6250) / 64'd1000 + longint'($floor(
+          (edge_ps(cycle) - edge_ps(drift_from)) * rate / 1000.0
+      ));
     return base + elapsed + 64'(adjust);
   endfunction
 

@@ -45,7 +45,7 @@ class tc_top_line_rate extends dmp_tc_top_test;
             env.wire_error_max,
             env.wire_checked,
             env.model.frames_checked,
-            env.model.frames_checked
+            env.model.frames_matched
             ));
     if (env.wire_checked < FRAMES)
       dmp_tc_report::error(env.cycle(), $sformatf(

@@ -79,10 +79,13 @@ class tc_top_time_step extends dmp_tc_top_test;
     // A drifting clock inside the range is no step
     progress("tod_ns drifting inside the step range");
     env.wire_check = 1'b0;
-    env.tod.drifting = 1'b1;
-    env.tod.rate = 1.0002;
+    env.tod.drift(env.cycle() + 2, 1.0002);
     traffic(10);
     env.drain();
+    if (env.model.steps_seen != env.tod.steps_applied)
+      dmp_tc_report::error(
+          env.cycle(), $sformatf(
+          "%0d steps seen for %0d made", env.model.steps_seen, env.tod.steps_applied));
     wrap_up();
     measure($sformatf(
             "tc_time_step_steps=%0d saturated=%0d frames=%0d",
