@@ -37,6 +37,12 @@ or taken by the MAC in the same cycle), so a beat that nothing holds is
 offered in cycle c + ``DELAY_CYCLES``. A busy stream keeps six beats in the
 slots and one in the output register.
 
+The depth and the latency are parameters of ``dmp_tc_corrector``
+(``LINE_BEATS``, ``LATENCY``) so that a proof can shrink them. With fewer than
+seven slots a held first correctionField beat can no longer see the beat that
+settles the frame's length, and the line stalls, so a reduced line is only
+useful for frames without a correction.
+
 The corrector counts the beats it holds, in the slots and in the output
 register. ``tx_in_tready`` is a flop loaded with "fewer than
 ``DELAY_LINE_BEATS`` held after this edge", computed without the MAC's next
