@@ -38,9 +38,10 @@ offered in cycle c + ``DELAY_CYCLES``. A busy stream keeps six beats in the
 slots and one in the output register.
 
 The depth and the latency are parameters of ``dmp_tc_corrector``
-(``LINE_BEATS``, ``LATENCY``) so that a proof can shrink them. With fewer than
-seven slots a held first correctionField beat can no longer see the beat that
-settles the frame's length, and the line stalls, so a reduced line is only
+(``LINE_BEATS``, ``LATENCY``) so that a proof can shrink them. A busy stream
+needs ``LATENCY`` beats of room. With fewer than six beats a held first
+correctionField beat of a frame with an FCS can no longer see the beat that
+settles the frame's length, and the line stalls, so a smaller line is only
 useful for frames without a correction.
 
 The corrector counts the beats it holds, in the slots and in the output
