@@ -126,12 +126,10 @@ reading of the specification.
    * - ``TOD_STEP_COUNT``, ``TOD_EPOCH``, ``INT_STATUS.TOD_STEP``
      - The step's cycle
      - 3 cycles later
-   * - ``INT_STATUS.CAPTURE_LEVEL``
-     - The record enters the queue
-     - The record counts in ``CAPTURE_LEVEL``
 
 Stamps, corrected octets, FCS, tuser, record contents and order, the epoch
-used for a correction and ``CAPTURE_LEVEL`` itself are exact.
+used for a correction, ``CAPTURE_LEVEL`` and ``INT_STATUS.CAPTURE_LEVEL``
+are exact.
 
 Models around the engine
 ------------------------
@@ -372,9 +370,9 @@ The model takes these readings where the specification leaves a choice.
 * ``LINK_DELAY`` is unsigned and is added as 32 bits.
 * A frame with ``FCS_PRESENT`` set and fewer than four octets is not
   generated, because the specification does not say what happens to it.
-* ``INT_STATUS.CAPTURE_LEVEL`` compares the level with
-  ``CAPTURE_THRESHOLD``, and its cycle lies between the record's entry and
-  the cycle in which the record counts in ``CAPTURE_LEVEL``.
+* ``INT_STATUS.CAPTURE_LEVEL`` is set in exactly the cycles in which
+  ``CAPTURE_LEVEL``, as a read in that cycle sees it, is at or above a
+  nonzero ``CAPTURE_THRESHOLD``.
 * While the queue holds only records that are not readable yet, the model
   checks that ``CAPTURE_WORD3.VALID`` is clear and does not check the other
   words.

@@ -816,6 +816,7 @@ package dmp_tc_model_pkg;
     bit irq_expected;
     bit [INT_W-1:0] irq_mask;
     int irq_level;
+    int irq_entered;
     int irq_threshold;
     int reads_checked;
     int irq_checks;
@@ -1358,16 +1359,10 @@ package dmp_tc_model_pkg;
       return queue.size();
     endfunction
 
-    // The level bit follows CAPTURE_LEVEL, but its cycle against the readable level is open:
-    // 1 known set, 0 known clear, -1 open
+    // The level bit compares CAPTURE_LEVEL, as a read in this cycle sees it, with the threshold
     function int level_status();
-      bit low;
-      bit high;
       if (regs.capture_threshold == 0) return 0;
-      low  = capture_level() >= int'(regs.capture_threshold);
-      high = entered_level() >= int'(regs.capture_threshold);
-      if (low == high) return int'(low);
-      return -1;
+      return int'(capture_level() >= int'(regs.capture_threshold));
     endfunction
 
     // Registers
@@ -1557,11 +1552,12 @@ package dmp_tc_model_pkg;
         irq_checks++;
         if (sample.irq != irq_expected)
           error($sformatf(
-                "irq is %0d, the model has %0d (INT_MASK %h, capture level %0d, threshold %0d)",
+                "irq is %0d, the model has %0d (INT_MASK %h, capture level %0d with %0d entered, threshold %0d)",
                 sample.irq,
                 irq_expected,
                 irq_mask,
                 irq_level,
+                irq_entered,
                 irq_threshold
                 ));
       end
@@ -1576,6 +1572,7 @@ package dmp_tc_model_pkg;
       irq_expected = any_set;
       irq_mask = regs.int_mask;
       irq_level = capture_level();
+      irq_entered = entered_level();
       irq_threshold = int'(regs.capture_threshold);
     endfunction
 
