@@ -356,6 +356,80 @@ needs a hold buffer. In the whole design both flops hang on the same tree.
 Both scheduler attempts were laid out before the token register, and the
 descriptor copy that held the 2,512 hold paths is gone from the RTL since.
 
+Macro rows of the match table and the event queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each SRAM macro of these units has every pin on one long edge, on Metal2:
+64 ``A_DIN``, 64 ``A_BM``, 64 ``A_DOUT``, the address and controls, and 141
+BIST pins that are tied off. The macros block Metal1 to Metal4, so only the
+horizontal Metal5 crosses them. Left to the flow's macro placer, both units
+stacked their macros in columns of 20 percent utilization with 40 um
+channels between them, the two 20 um halos. No cell can sit in such a
+channel, and a channel that two pin edges face must carry about 700 nets
+sideways out to the logic.
+
+The congestion was found by taking each unit through clock tree synthesis
+as the flow placed it (``make pnr PNR_TOP=<unit> PNR_UTILIZATION=20
+PNR_DENSITY=0.45``) and routing the result globally with ten congestion
+iterations and the router allowed past congestion, so that the report lists
+every overflowed routing cell with its nets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Unit
+     - Where the overflow is
+     - Nets
+   * - ``dmp_match_table``
+     - 2,347 overflowed cells, of which 589 in the two middle channels of
+       the macro columns (y 465 to 505 um) and 1,678 over the four macros
+       whose pin edges face those channels (``g_way[1]`` tiles 0, 1 and 2
+       and ``g_way[0]`` tile 2)
+     - Of the 1,049 nets through overflowed cells, 446 are tie-low nets of
+       ``A_BIST_*`` and unused ``A_DIN`` and ``A_BM`` bits, 141 are
+       ``A_DOUT`` read data, and about 190 are the buffer trees of the entry
+       write data, the write masks and the addresses
+   * - ``dmp_event_queue``
+     - 3,926 overflowed cells, all in or beside one column of the four
+       512x64 bank macros at the west edge: 468 in the channel above bank 3
+       (y 465 to 505 um) and 3,456 over the macros of banks 2 and 3, most of
+       them on the vertical layers
+     - Of 540 nets, about 190 are tie nets (``A_BIST_*`` low and the all-ones
+       ``A_BM`` high), 80 are ``A_DOUT`` read data and about 110 are the
+       buffer trees of the bank write data
+
+The fix is the floorplan, not the utilization. Each unit now places one row
+of macros below and one row above a single logic band, mirrored so that
+every pin edge faces the band, with 20 um between neighbouring macros and
+no macro beside another's pin edge (``syn/dmp_match_table_macros.tcl`` and
+``syn/dmp_event_queue_macros.tcl``). The way 0 and way 1 tiles of one bit
+range of the match table sit opposite each other, because they share the
+write data and masks. The ports are kept on the band's edges toward the
+unit's neighbours in ``dmp_top`` (``syn/dmp_match_table_pins.tcl``,
+``syn/dmp_event_queue_pins.tcl``). The scheduler token enters the match
+table from the west and the state stage token leaves to the east. The event
+queue takes supervision records on the east and faces the register block on
+the west. ``syn/config.mk`` sets the die of each unit, which is smaller than
+the 20 percent die before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Unit
+     - Die
+     - Macro rows
+     - Logic band
+   * - ``dmp_match_table``
+     - 2,475 x 985 um (2.44 mm²)
+     - 3 x 512x64 below and above
+     - 479 um high
+   * - ``dmp_event_queue``
+     - 2,185 x 924 um (2.02 mm²)
+     - banks 0 and 1 below, 2 and 3 above, each a 512x64 and a 512x16
+     - 419 um high
+
 Whole design after placement
 ----------------------------
 

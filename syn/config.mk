@@ -45,16 +45,41 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(DMP_MACROS),$(DMP_SRAM)/lib/$(mac
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(DMP_MACROS),$(DMP_SRAM)/lib/$(macro)_fast_1p32V_m55C.lib)
 export PDN_TCL = $(DMP_ROOT)/syn/pdn.tcl
 
+# Macro rows of the table and the queue
+# The macro placer stacked these SRAMs in columns with their pin edges facing
+# 40 um channels, where global routing overflowed. Each unit instead places one
+# row of macros below and one above a logic band, with every pin edge facing
+# the band, and keeps its ports on the band's sides toward its neighbours.
+ifeq ($(DMP_TOP),dmp_match_table)
+DMP_DIE_AREA = 0 0 2475 985
+DMP_CORE_AREA = 20.16 22.68 2454.72 963.9
+DMP_DENSITY_UNIT = 0.5
+export MACRO_PLACEMENT_TCL = $(DMP_ROOT)/syn/dmp_match_table_macros.tcl
+export IO_CONSTRAINTS = $(DMP_ROOT)/syn/dmp_match_table_pins.tcl
+# Both tokens are wider than the band's edges at the default pin spacing
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(DMP_TOP),dmp_event_queue)
+DMP_DIE_AREA = 0 0 2185 924
+DMP_CORE_AREA = 20.16 22.68 2164.32 903.42
+DMP_DENSITY_UNIT = 0.5
+export MACRO_PLACEMENT_TCL = $(DMP_ROOT)/syn/dmp_event_queue_macros.tcl
+export IO_CONSTRAINTS = $(DMP_ROOT)/syn/dmp_event_queue_pins.tcl
+endif
+
 # Floorplan
 # The power ring needs a core of at least 100 um placed 20 um inside the die.
-# DMP_CORE gives the side of a square core in um, otherwise the core follows
-# the utilization.
-ifneq ($(DMP_CORE),)
+# A unit with macro rows has its own die. Otherwise DMP_CORE gives the side of
+# a square core in um, or the core follows the utilization.
+ifneq ($(DMP_DIE_AREA),)
+export DIE_AREA = $(DMP_DIE_AREA)
+export CORE_AREA = $(DMP_CORE_AREA)
+else ifneq ($(DMP_CORE),)
 export DIE_AREA = 0 0 $(shell echo $$(($(DMP_CORE) + 40))) $(shell echo $$(($(DMP_CORE) + 40)))
 export CORE_AREA = 20 20 $(shell echo $$(($(DMP_CORE) + 20))) $(shell echo $$(($(DMP_CORE) + 20)))
 else
 export CORE_UTILIZATION = $(or $(DMP_UTILIZATION),40)
 export CORE_MARGIN = 20
 endif
-export PLACE_DENSITY = $(or $(DMP_DENSITY),0.6)
+export PLACE_DENSITY = $(or $(DMP_DENSITY_UNIT),$(DMP_DENSITY),0.6)
 export MACRO_PLACE_HALO = 20 20
