@@ -65,6 +65,8 @@ DMP_CORE_AREA = 20.16 22.68 2164.32 903.42
 DMP_DENSITY_UNIT = 0.5
 export MACRO_PLACEMENT_TCL = $(DMP_ROOT)/syn/dmp_event_queue_macros.tcl
 export IO_CONSTRAINTS = $(DMP_ROOT)/syn/dmp_event_queue_pins.tcl
+# The power grid cannot reach a row left in the 20 um gap between two banks
+export TAPCELL_TCL = $(DMP_ROOT)/syn/dmp_macro_rows_tapcell.tcl
 endif
 
 # Floorplan
