@@ -19,8 +19,8 @@ PYTHON ?= python3
 
 # Units whose mutants run in CI, named as in dv/mutants/mutants.tsv
 MUTANT_UNITS := dmp_frame_parser dmp_parser_walker dmp_slot_scheduler dmp_table_hash dmp_match_table dmp_state_rmw dmp_supervision dmp_verdict dmp_event_queue dmp_regs dmp_regs_irq dmp_regs_pkg dmp_init_ctrl \
-  dmp_hsr_parser dmp_hsr_dup_table dmp_hsr_table_decide dmp_hsr_table_control dmp_hsr_head_outcome \
-  dmp_hsr_verdict
+  dmp_hsr_parser dmp_hsr_scheduler dmp_hsr_dup_table dmp_hsr_table_decide dmp_hsr_table_control \
+  dmp_hsr_head_outcome dmp_hsr_verdict dmp_hsr_verdict_hold dmp_hsr_regs
 
 # Unit or reduced-size top taken through the layout flow, with its top
 # parameters as name value pairs, its square core side in um (empty to follow

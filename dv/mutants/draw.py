@@ -16,11 +16,14 @@ TABLE = Path("dv/mutants/mutants.tsv")
 UNITS = Path("dv/mutants/units.tsv")
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 HEADER = """\
-# Deliberate one-line bugs for mutation testing. Each row is applied only to a
-# copy of the tree in build/mutants/<id>/, whose named test must then fail.
-# Rows are drawn by dv/mutants/draw.py and are never redrawn. A row leaves the
-# table only when it does not build or its line is gone. A waiver gives the
-# reason why a surviving mutant cannot be caught.
+# Deliberate one-line bugs for mutation testing, never part of the design. The
+# run script dv/mutants/run.sh applies each row only to a copy of the tree in
+# build/mutants/<id>/, whose named test must then fail. Rows are drawn by
+# dv/mutants/draw.py and are never redrawn. A row leaves the table only when it
+# does not build or its line is gone. A waiver gives the reason why a surviving
+# mutant cannot be caught. A waiver that names its dv/mutants/equiv.sh command
+# is an eqy proof, which run.sh repeats when MUTANT_PROOFS=1. Each block (RTL
+# folder) has at most two waivers without a proof.
 """
 
 RESET_IF = re.compile(r"^(end\s+)?(else\s+)?if\s*\(\s*[!~]\s*rst\w*_n\s*\)")
@@ -289,7 +292,8 @@ def builds(candidate, new_code, top, file_list):
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL mutants into the table.")
     parser.add_argument("--count", type=int, help="rows to add (default: up to --total)")
-    parser.add_argument("--total", type=int, default=30, help="table size to reach")
+    parser.add_argument("--total", type=int, default=30,
+                        help="rows to reach over the files of --list")
     parser.add_argument("--units", nargs="*", help="draw only from these units")
     parser.add_argument("--seed", default="durant-map", help="seed of the random stream")
     parser.add_argument("--top", default="dmp_top", help="top module for the build check")
@@ -309,6 +313,8 @@ def main():
         tests[fields[0]] = fields[1]
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
+    block_files = {str(path) for path in rtl_files(args.list)}
+    block = [row for row in rows if row["file"] in block_files]
     wanted = set(args.units or tests)
     unknown = wanted - set(tests)
     if unknown:
@@ -319,22 +325,22 @@ def main():
     for path in rtl_files(args.list):
         if path.stem in wanted and path.exists():
             pool += [c for c in candidates(path, path.stem) if (c["file"], c["text"]) not in taken]
-    count = args.count if args.count is not None else args.total - len(rows)
+    count = args.count if args.count is not None else args.total - len(block)
     if count <= 0:
-        print(f"draw: the table already has {len(rows)} rows")
+        print(f"draw: the table already has {len(block)} rows of {args.list}")
         return 0
     print(f"draw: {len(pool)} candidate lines in {len({c['unit'] for c in pool})} units")
 
-    # Split the draw between control and data lines
-    have = {kind: sum(row["class"] == kind for row in rows) for kind in ("control", "data")}
-    share = {"control": (len(rows) + count + 1) // 2 - have["control"]}
+    # Split the draw between control and data lines of this block
+    have = {kind: sum(row["class"] == kind for row in block) for kind in ("control", "data")}
+    share = {"control": (len(block) + count + 1) // 2 - have["control"]}
     share["control"] = max(0, min(count, share["control"]))
     share["data"] = count - share["control"]
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     added = []
     for kind in ("control", "data"):
         lines = [c for c in pool if c["class"] == kind]
-        order = shuffled(lines, f"{args.seed}/{kind}/{len(rows)}")
+        order = shuffled(lines, f"{args.seed}/{kind}/{len(block)}")
         for candidate in order:
             if share[kind] == 0:
                 break
@@ -368,7 +374,8 @@ def main():
 
     if not args.dry_run:
         write_table(rows + added)
-    print(f"draw: added {len(added)} rows, the table has {len(rows) + len(added)}")
+    print(f"draw: added {len(added)} rows, {args.list} has {len(block) + len(added)} "
+          f"and the table {len(rows) + len(added)}")
     return 0
 
 

@@ -1,16 +1,26 @@
 #!/usr/bin/env bash
 # Mutant equivalence check with eqy
 #
-# Usage: dv/mutants/equiv.sh <id> <module> [-G NAME=VALUE ...]
+# Usage: dv/mutants/equiv.sh <id> <module> [-G NAME=VALUE ...] [-N NET ...]
 # The mutated module is compared with the original, with the given parameter
-# overrides, so a large memory can be shrunk to keep the proof small.
+# overrides, so a large memory can be shrunk to keep the proof small. Each -N
+# net is left unmatched, so eqy proves the nets that it drives instead of the
+# net itself (for a default that differs only where nothing reads it).
 
 set -eu -o pipefail
 cd "$(dirname "$0")/../.."
 id=$1
 module=$2
 shift 2
-params="$*"
+params=""
+nomatch=""
+while [ $# -gt 0 ]; do
+  case $1 in
+    -G) params="$params -G $2"; shift 2 ;;
+    -N) nomatch="$nomatch$(printf 'gold-nomatch %s\ngate-nomatch %s' "$2" "$2")"$'\n'; shift 2 ;;
+    *) echo "equiv: unknown option $1"; exit 1 ;;
+  esac
+done
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
 [ -n "$row" ] || { echo "equiv: no row $id in the table"; exit 1; }
 IFS=$'\t' read -r _ _ _ file line old new _ _ <<< "$row"
@@ -47,13 +57,15 @@ read_slang $gate_sources --top $module $params
 prep -top $module
 memory_map
 
+[match *]
+$nomatch
 [strategy sby]
 use sby
 depth 2
 engine smtbmc bitwuzla
 CFG
 echo "equiv: $id in $module $params"
-eqy -f -j 4 -d "$work/run" "$work/$id.eqy" > "$work/eqy.log" 2>&1 || true
+eqy -f -j "${DMP_JOBS:-4}" -d "$work/run" "$work/$id.eqy" > "$work/eqy.log" 2>&1 || true
 if grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
   echo "equiv: $id is equivalent"
 else

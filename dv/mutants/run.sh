@@ -20,9 +20,11 @@ fi
 # Select the rows of the enabled units
 rows=$(awk -F'\t' -v units="$units" \
   '!/^#/ && $1 != "id" && NF >= 8 && index(units, " " $2 " ")' "$table")
-# Each block's 30 rows allow two waivers
-waivers=$(awk -F'\t' '!/^#/ && $1 != "id" && $9 != "" { count[$2 ~ /^dmp_hsr_/]++ }
-  END { print (count[0] > count[1] ? count[0] : count[1]) + 0 }' "$table")
+# Each block, the RTL folder of its rows, allows two waivers without a proof. A waiver
+# that names its dv/mutants/equiv.sh command is a proof.
+over_waived=$(awk -F'\t' '!/^#/ && $1 != "id" && $9 != "" && $9 !~ /dv\/mutants\/equiv\.sh/ {
+    block = $4; sub(/\/[^\/]*$/, "", block); count[block]++ }
+  END { for (block in count) if (count[block] > 2) printf "%s (%d) ", block, count[block] }' "$table")
 if [ -z "$rows" ]; then
   echo "mutants: the table has no row for the enabled units:$units"
   exit 1
@@ -63,7 +65,7 @@ fi
 
 # Apply one mutant to its own copy, build its bench and run its test
 run_one() {
-  local id unit class file line old new test waiver copy statuses result
+  local id unit class file line old new test waiver copy statuses result proof
   IFS=$'\t' read -r id unit class file line old new test waiver <<< "$1"
   copy="$work/$id"
   copy_tree "$copy"
@@ -98,6 +100,21 @@ run_one() {
     "PASS ") if [ -n "$waiver" ]; then result="WAIVED"; else result="SURVIVED"; fi ;;
     *) result="NO RESULT" ;;
   esac
+
+  # Run the equivalence proof that the waiver names, on the unchanged copy, when
+  # MUTANT_PROOFS is 1. A proof at full size can take hours, so it is not run by default.
+  proof=$(printf '%s\n' "$waiver" | grep -oE "dv/mutants/equiv\.sh $id [A-Za-z_0-9]+( -G [A-Za-z_0-9]+=[0-9]+| -N [A-Za-z_0-9.]+)*" || true)
+  if [ "$result" = "WAIVED" ] && printf '%s' "$waiver" | grep -q "dv/mutants/equiv\.sh"; then
+    if [ -z "$proof" ]; then
+      result="NOT PROVED"
+    elif [ "${MUTANT_PROOFS:-0}" = 1 ]; then
+      if (cd "$work/baseline" && DMP_JOBS=1 bash $proof) > "$work/$id.equiv.log" 2>&1; then
+        result="EQUIVALENT"
+      else
+        result="NOT PROVED"
+      fi
+    fi
+  fi
   printf '%s  %-9s  %s:%s  %s  (%s)\n' "$id" "$result" "$file" "$line" "$test" "$new" \
     > "$work/$id.result"
   cat "$work/$id.result"
@@ -121,6 +138,8 @@ total=$(printf '%s\n' "$results" | grep -c .)
 killed=$(count KILLED)
 survived=$(count SURVIVED)
 waived=$(count WAIVED)
+equivalent=$(count EQUIVALENT)
+not_proved=$(count "NOT PROVED")
 no_build=$(( $(count "NO BUILD") + $(count "NO RESULT") ))
 timed_out=$(count TIMEOUT)
 gone=$(count GONE)
@@ -130,14 +149,27 @@ if [ "$total" -ne "$(printf '%s\n' "$rows" | grep -c .)" ]; then
 fi
 echo "mutants: results"
 printf '%s\n' "$results" | sort
-echo "mutants: $total run, $killed killed, $survived survived, $waived waived," \
-  "$no_build did not build, $timed_out timed out, $gone lines gone"
+# Sum the outcomes of each block, the RTL folder of its rows
+printf '%s\n' "$results" | awk '
+  match($0, / rtl\/[^ :]*:/) {
+    block = substr($0, RSTART + 1, RLENGTH - 2); sub(/\/[^\/]*$/, "", block)
+    rows[block]++; outcome[block, $2]++
+  }
+  END {
+    for (block in rows)
+      printf "mutants: %s: %d rows, %d killed, %d proved equivalent, %d waived, %d other\n", block,
+        rows[block], outcome[block, "KILLED"], outcome[block, "EQUIVALENT"], outcome[block, "WAIVED"],
+        rows[block] - outcome[block, "KILLED"] - outcome[block, "EQUIVALENT"] - outcome[block, "WAIVED"]
+  }' | sort
+echo "mutants: $total run, $killed killed, $equivalent proved equivalent, $waived waived," \
+  "$survived survived, $not_proved not proved, $no_build did not build, $timed_out timed out," \
+  "$gone lines gone"
 status=0
-if [ "$waivers" -gt 2 ]; then
-  echo "mutants: $waivers waivers in one block's rows, at most 2 are allowed"
+if [ -n "$over_waived" ]; then
+  echo "mutants: more than 2 waivers without a proof in the rows of $over_waived"
   status=1
 fi
-if [ $((survived + no_build + timed_out + gone)) -gt 0 ]; then
+if [ $((survived + not_proved + no_build + timed_out + gone)) -gt 0 ]; then
   echo "mutants: failed, every enabled mutant must be killed or waived"
   status=1
 fi

@@ -36,6 +36,31 @@ class hsr_top_maintenance extends dmp_hsr_top_test;
     progress($sformatf("table swept, %0d entries freed so far", env.model.sweeps_freed));
   endtask
 
+  // Entries in the first and last buckets, a flush, then the same keys again as first copies
+  task flush_edges();
+    int buckets[2] = '{0, NUM_BUCKETS - 1};
+    env.configure(1'b0);
+    env.host.write(REG_FORGET_TIME, 32'(FORGET_TIME_RESET));
+    for (int round = 0; round < 2; round++) begin
+      foreach (buckets[b]) begin
+        bit [47:0] source = node(400 + b);
+        void'(env.send(PORT_A, hsr(source, dmp_hsr_seq_in_bucket(source, 6'(b), 10'(buckets[b])))));
+        env.wait_cycles(40);
+      end
+      env.wait_verdicts();
+      foreach (buckets[b]) env.read_bucket(buckets[b]);
+      if (round == 0) begin
+        env.disable_engine();
+        env.wait_cycles(30);
+        env.host.flush_table();
+        env.enable_engine();
+        foreach (buckets[b]) env.read_bucket(buckets[b]);
+        progress("first and last buckets flushed");
+      end
+    end
+    env.read_counters();
+  endtask
+
   task body();
     int freed;
 
@@ -61,5 +86,8 @@ class hsr_top_maintenance extends dmp_hsr_top_test;
                             env.model.sweeps_freed - freed,
                             FRAMES
                             ));
+
+    // A flush clears every bucket, the first and the last included
+    flush_edges();
   endtask
 endclass
