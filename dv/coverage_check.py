@@ -9,8 +9,12 @@ from collections import defaultdict
 from pathlib import Path
 
 POINT_PREFIX = "__vlAnonCG_"
-# Blocks by the folder of their covergroup sources, the most specific first
-BLOCKS = (("dv/hsr/", "HSR/PRP engine"), ("dv/", "Durant-MAP"))
+# Blocks by the folder of their covergroup sources. Durant-MAP uses the shared folders of
+# dv/, and every other block its own dv/<block>/ folder. The blocks listed in EXPECTED
+# must have cover points in the data.
+SHARED_FOLDERS = ("tb", "tests", "model", "checkers", "unit")
+BLOCK_NAMES = {"hsr": "HSR/PRP engine", "tc": "transparent-clock engine"}
+EXPECTED = ("Durant-MAP", "HSR/PRP engine")
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 BRANCH_LINE_POINTS = ("case", "elsif", "if", "else")
 
@@ -44,10 +48,12 @@ def read_exclusions(path, errors):
 
 
 def block_of(source):
-    for folder, block in BLOCKS:
-        if source.startswith(folder):
-            return block
-    return None
+    parts = source.split("/")
+    if len(parts) < 3 or parts[0] != "dv":
+        return None
+    if parts[1] in SHARED_FOLDERS:
+        return "Durant-MAP"
+    return BLOCK_NAMES.get(parts[1], f"dv/{parts[1]}")
 
 
 def read_data(path, errors):
@@ -174,7 +180,7 @@ def main():
         errors.append(f"rtl/ branch coverage is below {args.minimum:.0f}%")
 
     # Cover points of each block with their hit counts, by covergroup
-    for _, block in BLOCKS:
+    for block in dict.fromkeys(EXPECTED + tuple(sorted(set(point_blocks.values())))):
         groups = defaultdict(list)
         for name in sorted(name for name in points if point_blocks[name] == block):
             groups[name.split(".", 1)[0]].append(name)
