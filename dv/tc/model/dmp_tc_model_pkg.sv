@@ -900,7 +900,10 @@ package dmp_tc_model_pkg;
         high_since = -1;
         ready_cycle = NEVER;
         lose_state();
-        check_quiet(sample);
+
+        // Skip the first edge: when the reset synchronizer starts at 0 its output never falls,
+        // so simulation resets the engine's flops only at that edge
+        if (cycle > 0) check_quiet(sample);
         return;
       end
       if (in_reset) begin

@@ -108,7 +108,7 @@ class dmp_tc_env;
     if (sample.rst_n && sample.cycle == model.ready_cycle) switcher.lose_stamps(sample.cycle);
     last_rst_n = sample.rst_n;
 
-    switcher.observe(sample);
+    if (model.out_of_reset()) switcher.observe(sample);
     foreach (tx[p]) begin
       int mid = tx[p].aborts_mid_frame;
       int idle = tx[p].aborts_ignored;

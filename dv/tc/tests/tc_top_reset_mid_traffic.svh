@@ -18,11 +18,16 @@ class tc_top_reset_mid_traffic extends dmp_tc_top_test;
       end
   endtask
 
+  // Every stream at least two beats inside a frame and two beats short of its end
   function bit all_mid_frame();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (env.rx[p].current == null || env.rx[p].beat == 0) return 1'b0;
-      if (env.switcher.current[p] == null || env.switcher.beat[p] == 0) return 1'b0;
-      if (!env.tx[p].in_frame) return 1'b0;
+      dmp_tc_packet tap = env.rx[p].current;
+      dmp_tc_tx_job job = env.switcher.current[p];
+      if (tap == null || env.rx[p].beat < 2 || env.rx[p].beat > tap.octets.size() / 2 - 3)
+        return 1'b0;
+      if (job == null || env.switcher.beat[p] < 2 || env.switcher.beat[p] > job.beats() - 3)
+        return 1'b0;
+      if (!env.tx[p].in_frame || env.tx[p].accepted > 150) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -35,8 +40,12 @@ class tc_top_reset_mid_traffic extends dmp_tc_top_test;
     foreach (env.tx[p]) env.tx[p].stall_percent = 5;
     traffic(60);
     env.wait_cycles(3000);
+
+    // Look after the models have acted on this edge, reset at the next one
+    #1;
     while (!all_mid_frame() && waited < 40_000) begin
       env.wait_cycles(1);
+      #1;
       waited++;
     end
     if (!all_mid_frame())
@@ -58,6 +67,12 @@ class tc_top_reset_mid_traffic extends dmp_tc_top_test;
             total_aborts(),
             env.model.frames_checked
             ));
+    if (env.model.fragments_dropped != NUM_PORTS)
+      dmp_tc_report::error(env.cycle(), $sformatf(
+                           "%0d fragments dropped, %0d streams were in mid-frame",
+                           env.model.fragments_dropped,
+                           NUM_PORTS
+                           ));
     if (total_aborts() != NUM_PORTS)
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "%0d MACs aborted, %0d were in mid-frame", total_aborts(), NUM_PORTS));
