@@ -321,6 +321,65 @@ Targets
      - ``tc_top_capture``, ``tc_top_capture_full``
      - ``tc_capture_records``, ``dropped``
 
+Results
+-------
+
+Every test was run on its listed seed on the current RTL. Built as
+``dv/benches/tc_top.f`` builds it, with the bound checkers, 13 of the 19
+tests stop at the first clock edge, because some checkers assert their reset
+properties on flops that simulation has not reset yet (see the known issues).
+The figures below come from the same bench built without
+``dv/tc/checkers/checkers.f``, where 18 tests pass and ``tc_top_capture``
+fails on the capture level interrupt, which rises one cycle before
+``CAPTURE_LEVEL`` counts the record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Test
+     - Result
+     - Figures
+   * - ``tc_top_line_rate``
+     - pass
+     - 9,705 corrections within 0.500 ns of the wire (target 1 ns), 20,800
+       frames equal to the model's to the bit
+   * - ``tc_top_latency``
+     - pass
+     - 95,930 beats, every one 7 cycles (``DELAY_CYCLES``)
+   * - ``tc_top_stamps``
+     - pass
+     - 16,000 stamps, latency 2 cycles on every one, variation 0
+   * - ``tc_top_capture``
+     - fail
+     - 1,020 records equal to the model's in content and order, none
+       dropped, two ``irq`` mismatches
+   * - ``tc_top_capture_full``
+     - pass
+     - 1,200 records offered, 1,024 kept, 176 dropped and counted
+   * - ``tc_top_e2e``
+     - pass
+     - 672 corrections within 0.500 ns of the wire, 1,453 frames
+   * - ``tc_top_p2p``
+     - pass
+     - 160 corrections within 0.500 ns, link delays within 0.250 ns of the
+       cables on 8 links
+   * - ``tc_top_host_one_step``
+     - pass
+     - 24 turnarounds within 0.500 ns, 64 records within 0.750 ns of the
+       wire
+   * - ``tc_top_time_step``
+     - pass
+     - 6 steps, 142 frames saturated on the epoch
+   * - ``tc_top_reset_mid_traffic``
+     - pass
+     - 8 fragments dropped, 8 MACs aborted in mid-frame
+   * - ``tc_top_reset_idle``
+     - pass
+     - 24 abort beats ignored by idle MACs, none ended a frame
+
+Over the 19 runs every one of the 116 bins of the covergroups listed below was hit.
+
 Cover points
 ------------
 
