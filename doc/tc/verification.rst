@@ -36,6 +36,11 @@ and no UVM.
        the sample of all ports taken at each rising edge
    * - ``dv/tc/tb/dmp_tc_tod.svh``
      - ``tod_ns`` source with steps and an optional drifting rate
+   * - ``dv/tc/tb/dmp_tc_packet.svh``
+     - A frame's record as it travels from a tap through the switch to a
+       transmit stream
+   * - ``dv/tc/tb/dmp_tc_getenv.cpp``
+     - DPI lookup of ``DMP_BUILD``, which places the pcap files
    * - ``dv/tc/tb/dmp_tc_rx_mac.svh``
      - Receive MAC and wire of one port
    * - ``dv/tc/tb/dmp_tc_tx_mac.svh``
@@ -48,8 +53,8 @@ and no UVM.
    * - ``dv/tc/tb/dmp_tc_pcap.svh``
      - pcap writer and the tshark decode check
    * - ``dv/tc/tb/dmp_tc_env.svh``
-     - Environment: the falling-edge loop, the wire check, the peer and host
-       PTP behavior, drain and read-back calls for tests
+     - The environment with the falling-edge loop, the wire check, the peer
+       and host PTP behavior, and the drain and read-back calls for tests
    * - ``dv/tc/tb/dmp_tc_cover.svh``, ``dv/tc/tb/dmp_tc_coverage.sv``
      - Cover points of the model's frames and records, and the bound module
        with the port cover points
@@ -72,7 +77,9 @@ Reset and ready
    ``rst_n`` is sampled high. Until then ``ready``, ``tx_in_tready``,
    ``tx_out_tvalid``, ``stamp_valid``, ``pready`` and ``irq`` must be low. In
    that first cycle every ``tx_in_tready`` must be high and every corrector
-   must offer its null abort beat.
+   must offer its null abort beat. The first edge after time 0 is not
+   checked, because when the reset synchronizer starts at 0 its output never
+   falls, and simulation resets the engine's flops only at that edge.
 
 Receive stamps
    Each tap keeps the arming rule, the time T_in, the epoch and the
