@@ -94,7 +94,9 @@ Correctors
    offset has come ``TX_OFFSET_DELAY`` cycles after the first beat was taken,
    ``correct_frame()`` gives the expected octets, tkeep and tuser, which are
    compared beat for beat. The model also measures each beat's latency from
-   acceptance on ``tx_in`` to its first cycle on ``tx_out``.
+   acceptance on ``tx_in`` to its first cycle on ``tx_out``, and checks in
+   every cycle that ``tx_in_tready`` is high exactly while fewer than
+   ``DELAY_LINE_BEATS`` beats are inside the corrector.
 
 Capture queue
    Records are offered in the stamp cycle (receive) or the cycle after the

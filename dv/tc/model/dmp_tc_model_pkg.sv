@@ -820,6 +820,7 @@ package dmp_tc_model_pkg;
     int irq_threshold;
     int reads_checked;
     int irq_checks;
+    longint tready_checks;
 
     function new();
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -950,6 +951,7 @@ package dmp_tc_model_pkg;
 
       for (int p = 0; p < NUM_PORTS; p++) begin
         tap_step(sample, p);
+        room_step(sample, p);
         tx_in_step(sample, p);
         tx_out_step(sample, p);
       end
@@ -1064,6 +1066,19 @@ package dmp_tc_model_pkg;
         due_stamp.record.wire_time = taps[p].t_in;
       end
       stamps_due[p].push_back(due_stamp);
+    endfunction
+
+    // tx_in_tready is high exactly while the delay line has room for another beat
+    function void room_step(dmp_tc_sample_t sample, int p);
+      bit room = in_beats[p].size() < DELAY_LINE_BEATS;
+      tready_checks++;
+      if (sample.tx_in_tready[p] != room)
+        error($sformatf(
+              "tx_in_tready[%0d] is %0d with %0d beats in the delay line",
+              p,
+              sample.tx_in_tready[p],
+              in_beats[p].size()
+              ));
     endfunction
 
     // Transmit input of one corrector
