@@ -14,7 +14,7 @@ POINT_PREFIX = "__vlAnonCG_"
 # must have cover points in the data.
 SHARED_FOLDERS = ("tb", "tests", "model", "checkers", "unit")
 BLOCK_NAMES = {"hsr": "HSR/PRP engine", "tc": "transparent-clock engine"}
-EXPECTED = ("Durant-MAP", "HSR/PRP engine")
+EXPECTED = ("Durant-MAP", "HSR/PRP engine", "transparent-clock engine")
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 BRANCH_LINE_POINTS = ("case", "elsif", "if", "else")
 
@@ -54,6 +54,21 @@ def block_of(source):
     if parts[1] in SHARED_FOLDERS:
         return "Durant-MAP"
     return BLOCK_NAMES.get(parts[1], f"dv/{parts[1]}")
+
+
+def block_of_rtl(source):
+    """Block of an RTL file by its folder, Durant-MAP for rtl/ and its shared folders."""
+    parts = source.split("/")
+    if len(parts) > 2 and parts[1] in BLOCK_NAMES:
+        return BLOCK_NAMES[parts[1]]
+    return "Durant-MAP"
+
+
+def rtl_folder(block):
+    for folder, name in BLOCK_NAMES.items():
+        if name == block:
+            return f"rtl/{folder}/"
+    return "rtl/"
 
 
 def read_data(path, errors):
@@ -145,6 +160,8 @@ def main():
     parser.add_argument("--data", required=True, type=Path, help="merged Verilator coverage data")
     parser.add_argument("--exclusions", required=True, type=Path, help="exclusion list")
     parser.add_argument("--minimum", type=float, default=90.0, help="line and branch target in %%")
+    parser.add_argument("--block", action="append", choices=list(EXPECTED),
+                        help="check only this block (repeatable, default: every block)")
     args = parser.parse_args()
 
     errors = []
@@ -156,31 +173,39 @@ def main():
     print(f"coverage: reading {args.data} and {args.info}")
     points, point_blocks, branches = read_data(args.data, errors)
     lines = read_lines(args.info, errors)
+    blocks = list(dict.fromkeys(args.block or EXPECTED + tuple(sorted(set(point_blocks.values())))))
+    if args.block:
+        print(f"coverage: checking only {', '.join(blocks)}")
 
-    # RTL lines and branches
-    kept_lines = {key: count for key, count in lines.items()
-                  if not line_excluded(key[0], key[1], exclusions)}
-    kept_branches = {key: count for key, count in branches.items()
-                     if not line_excluded(key[0], key[1], exclusions)}
-    lines_hit = sum(count > 0 for count in kept_lines.values())
-    branches_hit = sum(count > 0 for count in kept_branches.values())
-    print(f"coverage: rtl/ lines {lines_hit} of {len(kept_lines)} "
-          f"({percent(lines_hit, len(kept_lines)):.1f}%), "
-          f"{len(lines) - len(kept_lines)} excluded")
-    print(f"coverage: rtl/ branches {branches_hit} of {len(kept_branches)} "
-          f"({percent(branches_hit, len(kept_branches)):.1f}%), "
-          f"{len(branches) - len(kept_branches)} excluded")
-    if not kept_lines:
-        errors.append("no rtl/ lines in the coverage data")
-    elif percent(lines_hit, len(kept_lines)) < args.minimum:
-        errors.append(f"rtl/ line coverage is below {args.minimum:.0f}%")
-    if not kept_branches:
-        errors.append("no rtl/ branches in the coverage data")
-    elif percent(branches_hit, len(kept_branches)) < args.minimum:
-        errors.append(f"rtl/ branch coverage is below {args.minimum:.0f}%")
+    # RTL lines and branches of each block, by the folder of the source
+    for block in (block for block in blocks if block in EXPECTED):
+        block_lines = {key: count for key, count in lines.items() if block_of_rtl(key[0]) == block}
+        block_branches = {key: count for key, count in branches.items()
+                          if block_of_rtl(key[0]) == block}
+        kept_lines = {key: count for key, count in block_lines.items()
+                      if not line_excluded(key[0], key[1], exclusions)}
+        kept_branches = {key: count for key, count in block_branches.items()
+                         if not line_excluded(key[0], key[1], exclusions)}
+        lines_hit = sum(count > 0 for count in kept_lines.values())
+        branches_hit = sum(count > 0 for count in kept_branches.values())
+        folder = rtl_folder(block)
+        print(f"coverage: {block} {folder} lines {lines_hit} of {len(kept_lines)} "
+              f"({percent(lines_hit, len(kept_lines)):.1f}%), "
+              f"{len(block_lines) - len(kept_lines)} excluded")
+        print(f"coverage: {block} {folder} branches {branches_hit} of {len(kept_branches)} "
+              f"({percent(branches_hit, len(kept_branches)):.1f}%), "
+              f"{len(block_branches) - len(kept_branches)} excluded")
+        if not kept_lines:
+            errors.append(f"no {block} lines in the coverage data")
+        elif percent(lines_hit, len(kept_lines)) < args.minimum:
+            errors.append(f"{block} line coverage is below {args.minimum:.0f}%")
+        if not kept_branches:
+            errors.append(f"no {block} branches in the coverage data")
+        elif percent(branches_hit, len(kept_branches)) < args.minimum:
+            errors.append(f"{block} branch coverage is below {args.minimum:.0f}%")
 
     # Cover points of each block with their hit counts, by covergroup
-    for block in dict.fromkeys(EXPECTED + tuple(sorted(set(point_blocks.values())))):
+    for block in blocks:
         groups = defaultdict(list)
         for name in sorted(name for name in points if point_blocks[name] == block):
             groups[name.split(".", 1)[0]].append(name)
@@ -207,9 +232,21 @@ def main():
         if missed:
             errors.append(f"{len(missed)} {block} cover points not hit")
 
-    # Every exclusion must match something
+    # Every exclusion must match something. A run of some blocks only leaves the others'
+    # exclusions unchecked, which it reports.
     for exclusion in exclusions:
-        if not exclusion["used"]:
+        if exclusion["used"]:
+            continue
+        if exclusion["kind"] == "line":
+            owner = block_of_rtl(exclusion["name"])
+        else:
+            group = exclusion["name"].split(".", 1)[0]
+            owner = next((point_blocks[name] for name in points if name.split(".", 1)[0] == group),
+                         None)
+        if args.block and owner not in blocks:
+            print(f"coverage: {exclusion['origin']}: exclusion {exclusion['name']} not checked, "
+                  f"its block is not in this run")
+        else:
             errors.append(f"{exclusion['origin']}: exclusion {exclusion['name']} matches nothing")
 
     for error in errors:
