@@ -8,6 +8,17 @@ limit=${FORMAL_TIMEOUT:-1800}
 shopt -s nullglob
 jobs=(dv/formal/*.sby)
 
+# Keep only the jobs named on the command line, as globs (dmp_tc_* for the transparent clock)
+if [ $# -gt 0 ]; then
+  chosen=()
+  for job in "${jobs[@]}"; do
+    for pattern in "$@"; do
+      [[ $(basename "$job" .sby) == $pattern ]] && { chosen+=("$job"); break; }
+    done
+  done
+  jobs=("${chosen[@]}")
+fi
+
 if [ ${#jobs[@]} -eq 0 ]; then
   echo "formal: no job in dv/formal/*.sby, which counts as a failure"
   exit 1
@@ -24,8 +35,8 @@ for job in "${jobs[@]}"; do
 
   # Run every task of the job
   rm -rf "$work/$name" "$work/${name}"_*
-  (cd dv/formal && timeout -k 30 "$limit" sby -f --prefix "$work/$name" "$name.sby" \
-    > "$work/$name.log" 2>&1)
+  (cd dv/formal && timeout -k 30 "$limit" sby ${FORMAL_JOBS:+-j "$FORMAL_JOBS"} -f \
+    --prefix "$work/$name" "$name.sby" > "$work/$name.log" 2>&1)
   code=$?
   [ "$code" -eq 124 ] && echo "formal: $name timed out after $limit s"
 
@@ -42,6 +53,8 @@ for job in "${jobs[@]}"; do
       cover) scope="cover, depth ${depth:-20}" ;;
       *) scope="mode ${mode:-unknown}" ;;
     esac
+    seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2> /dev/null | tail -n 1)
+    scope="$scope${seconds:+, $seconds s}"
     if [ "$status" = "PASS" ] && [ "$code" -eq 0 ]; then
       echo "PASS  $label ($scope)"
       passed=$((passed + 1))

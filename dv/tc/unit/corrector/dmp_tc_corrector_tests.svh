@@ -23,16 +23,6 @@ function automatic dmp_tc_frame other_frame(int length);
   return message;
 endfunction
 
-// Length to cut a message to, short of its correctionField or holding the whole header. The
-// lengths in between are left to tc_corrector_truncated, because a corrector that must pass the
-// correctionField before the end of the header cannot tell them apart.
-function automatic int random_cut(dmp_tc_frame message);
-  dmp_tc_walk_t walk;
-  walk = walk_frame(message.octets());
-  if ($urandom_range(1) == 0) return $urandom_range(walk.correction_offset + 7, 14);
-  return $urandom_range(walk.header_offset + HEADER_OCTETS + 6, walk.header_offset + HEADER_OCTETS);
-endfunction
-
 // Random frame of any kind the corrector sees
 function automatic dmp_tc_unit_frame random_frame();
   dmp_tc_frame      message;
@@ -57,7 +47,7 @@ function automatic dmp_tc_unit_frame random_frame();
   end else if (kind < 88) begin
     message =
         padded_message(EVENT_TYPES[$urandom_range(3)], 1'($urandom), 1'($urandom), 1'($urandom));
-    message.truncate = random_cut(message);
+    message.truncate = $urandom_range(60, 14);
   end else begin
     message = other_frame($urandom_range(120, 60));
   end
