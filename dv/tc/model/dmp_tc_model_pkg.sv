@@ -817,6 +817,9 @@ package dmp_tc_model_pkg;
     bit [INT_W-1:0] irq_mask;
     int irq_level;
     int irq_entered;
+    int irq_offered;
+    longint irq_last_entry;
+    longint last_pop = -1;
     int irq_threshold;
     int reads_checked;
     int irq_checks;
@@ -1421,8 +1424,10 @@ package dmp_tc_model_pkg;
             drop_count.clear(cycle);
           end
           if (write_data[COMMAND_CAPTURE_POP] && queue.size() != 0) begin
-            if (queue[0].entered + READ_DELAY <= cycle) void'(queue.pop_front());
-            else error("model: pop of a record that is not readable yet");
+            if (queue[0].entered + READ_DELAY <= cycle) begin
+              void'(queue.pop_front());
+              last_pop = cycle;
+            end else error("model: pop of a record that is not readable yet");
           end
         end
         default: ;
@@ -1570,12 +1575,15 @@ package dmp_tc_model_pkg;
         irq_checks++;
         if (sample.irq != irq_expected)
           error($sformatf(
-                "irq is %0d, the model has %0d (INT_MASK %h, capture level %0d with %0d entered, threshold %0d)",
+                "irq is %0d, the model has %0d (INT_MASK %h, capture level %0d with %0d entered and %0d offered, last entry in cycle %0d, last pop in cycle %0d, threshold %0d)",
                 sample.irq,
                 irq_expected,
                 irq_mask,
                 irq_level,
                 irq_entered,
+                irq_offered,
+                irq_last_entry,
+                last_pop,
                 irq_threshold
                 ));
       end
@@ -1591,7 +1599,10 @@ package dmp_tc_model_pkg;
       irq_mask = regs.int_mask;
       irq_level = capture_level();
       irq_entered = entered_level();
-      irq_threshold = int'(regs.capture_threshold);
+      irq_offered = 0;
+      foreach (slots[i]) irq_offered += slots[i].valid;
+      irq_last_entry = queue.size() != 0 ? queue[queue.size()-1].entered : -1;
+      irq_threshold  = int'(regs.capture_threshold);
     endfunction
 
     // Nothing left in flight in the engine
