@@ -339,8 +339,8 @@ tests stop at the first clock edge, because some checkers assert their reset
 properties on flops that simulation has not reset yet (see the known issues).
 The figures below come from the same bench built without
 ``dv/tc/checkers/checkers.f``, where 18 tests pass and ``tc_top_capture``
-fails on the capture level interrupt, which rises one cycle before
-``CAPTURE_LEVEL`` counts the record.
+fails because ``irq`` stays high for one cycle after a pop has brought
+``CAPTURE_LEVEL`` below ``CAPTURE_THRESHOLD``.
 
 .. list-table::
    :header-rows: 1
@@ -362,7 +362,7 @@ fails on the capture level interrupt, which rises one cycle before
    * - ``tc_top_capture``
      - fail
      - 1,020 records equal to the model's in content and order, none
-       dropped, two ``irq`` mismatches
+       dropped; ``irq`` one cycle late to fall after two pops
    * - ``tc_top_capture_full``
      - pass
      - 1,200 records offered, 1,024 kept, 176 dropped and counted
