@@ -135,6 +135,9 @@ module dmp_tc_regs
   logic                [               INT_W-1:1]                              int_clear;
   logic                                                                        level_reached;
   logic                [               INT_W-1:0]                              int_status;
+  logic                [             LEVEL_W-1:0]                              level_seen_q;
+  logic                                                                        irq_level_reached;
+  logic                [               INT_W-1:0]                              irq_status;
   logic                [           NUM_PORTS-1:0]                              port_saturated;
   logic                [           NUM_PORTS-1:0]                              port_reset_drop;
   logic                [           NUM_PORTS-1:0]                              port_damaged;
@@ -446,12 +449,29 @@ module dmp_tc_regs
     int_status[INT_CAPTURE_LEVEL] = level_reached;
   end
 
+  // A read returns the level of its setup cycle. The level bit behind irq
+  // follows a read in its access cycle instead, so it takes the level one
+  // cycle later, with a pop of that cycle already removed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_seen_q <= '0;
+    end else begin
+      level_seen_q <= queue_regs_level - LEVEL_W'(regs_queue_pop && queue_regs_head_valid);
+    end
+  end
+
+  assign irq_level_reached = (threshold_q != '0) && (level_seen_q >= threshold_q);
+  always_comb begin
+    irq_status                    = int_status;
+    irq_status[INT_CAPTURE_LEVEL] = irq_level_reached;
+  end
+
   // Drive the line from a flop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq <= 1'b0;
     end else begin
-      irq <= (int_status & int_mask_q) != '0;
+      irq <= (irq_status & int_mask_q) != '0;
     end
   end
 

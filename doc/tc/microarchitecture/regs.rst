@@ -81,7 +81,11 @@ in cycle e is read from cycle e + 1. ``TOD_STEP_COUNT`` counts
    * - 5 ``DAMAGED``
      - Any corrector's ``damaged`` pulse
 
-``irq`` is a flop loaded with ``(INT_STATUS & INT_MASK) != 0``.
+``irq`` is a flop loaded with ``(INT_STATUS & INT_MASK) != 0``. A read
+returns ``CAPTURE_LEVEL`` as it stood in its setup cycle, so the level bit
+that feeds ``irq`` is formed from a copy of the level one cycle older. Both
+then agree with a read in its access cycle, and ``irq`` rises one cycle after
+the first read that would show the bit set.
 
 Reset
 -----
@@ -96,5 +100,6 @@ reset, that the write strobe matches a clean write, that the pop and the
 clear come only from a clean write to ``COMMAND``, that a refused access
 changes no configuration, the step and drop counters against their pulses
 and the clear, that a sticky bit is set by its event and falls only by a
-clear, the level bit, and ``irq`` one cycle after the enabled status. The
+clear, both forms of the level bit, and ``irq`` one cycle after the enabled
+status. The
 APB4 protocol at the ports is checked by the port checkers.

@@ -21,6 +21,7 @@ module dmp_tc_regs_checker
     input logic                                 step_regs_detected_q,
     input logic                                 regs_queue_pop,
     input logic                [   LEVEL_W-1:0] queue_regs_level,
+    input logic                                 queue_regs_head_valid,
     input logic                                 queue_regs_drop,
     input logic                                 write_enable,
     input logic                                 counters_clear,
@@ -29,6 +30,7 @@ module dmp_tc_regs_checker
     input logic                [   LEVEL_W-1:0] threshold_q,
     input logic                [     INT_W-1:0] int_mask_q,
     input logic                [     INT_W-1:0] int_status,
+    input logic                [     INT_W-1:0] irq_status,
     input logic                [     INT_W-1:1] int_set,
     input logic                [     INT_W-1:1] int_clear
 );
@@ -114,9 +116,23 @@ module dmp_tc_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       int_status[INT_CAPTURE_LEVEL] == ((threshold_q != '0) && (queue_regs_level >= threshold_q)));
 
+  // The level bit behind irq takes the level of the cycle before, less its pop
+  a_irq_level_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_status[INT_CAPTURE_LEVEL] == ((threshold_q != '0)
+          && (($past(
+      queue_regs_level
+  ) - LEVEL_W'($past(
+      regs_queue_pop && queue_regs_head_valid
+  ))) >= threshold_q)));
+
+  a_irq_sticky_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_status[INT_W-1:1] == int_status[INT_W-1:1]);
+
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == $past(
-      (int_status & int_mask_q) != '0
+      (irq_status & int_mask_q) != '0
   ));
 
 endmodule
@@ -140,6 +156,7 @@ bind dmp_tc_regs dmp_tc_regs_checker u_checker (
     .step_regs_detected_q  (step_regs_detected_q),
     .regs_queue_pop        (regs_queue_pop),
     .queue_regs_level      (queue_regs_level),
+    .queue_regs_head_valid (queue_regs_head_valid),
     .queue_regs_drop       (queue_regs_drop),
     .write_enable          (write_enable),
     .counters_clear        (counters_clear),
@@ -148,6 +165,7 @@ bind dmp_tc_regs dmp_tc_regs_checker u_checker (
     .threshold_q           (threshold_q),
     .int_mask_q            (int_mask_q),
     .int_status            (int_status),
+    .irq_status            (irq_status),
     .int_set               (int_set),
     .int_clear             (int_clear)
 );
