@@ -83,9 +83,10 @@ in cycle e is read from cycle e + 1. ``TOD_STEP_COUNT`` counts
 
 ``irq`` is a flop loaded with ``(INT_STATUS & INT_MASK) != 0``. A read
 returns ``CAPTURE_LEVEL`` as it stood in its setup cycle, so the level bit
-that feeds ``irq`` is formed from a copy of the level one cycle older. Both
-then agree with a read in its access cycle, and ``irq`` rises one cycle after
-the first read that would show the bit set.
+that feeds ``irq`` is formed from a copy of the level one cycle older, less a
+pop in that cycle. The bit then follows the level that a read in its access
+cycle would see, and a pop counts from the cycle after its access phase like
+any write.
 
 Reset
 -----
