@@ -52,6 +52,7 @@ class dmp_tc_cover;
       bins port = {SOURCE_PORT};
       bins host_one_step = {SOURCE_HOST_ONE_STEP};
       bins host_two_step = {SOURCE_HOST_TWO_STEP};
+      bins unused = {SOURCE_UNUSED};
     }
     mode_cp: coverpoint p2p;
     enable_cp: coverpoint enable;

@@ -16,6 +16,25 @@ class tc_top_smoke extends dmp_tc_top_test;
     void'(env.send(6, plain(64).octets(), only(7), "plain"));
     void'(env.send(7, plain(65).octets(), only(6), "plain odd"));
     void'(env.send(1, message(MSG_SYNC, 16'h1234, 8'd0, 3).octets(), only(0), "tagged Sync"));
+
+    // Ingress ports 9 to 15 are not used: their event messages pass unchanged
+    for (int port = 9; port < 16; port++) begin
+      dmp_tc_tx_job job = env.send_host(
+          port % NUM_PORTS,
+          message(
+              MSG_SYNC, 16'(port)
+          ).octets(),
+          1'b1,
+          1'b1,
+          env.host_time(),
+          2'd0,
+          1'b1,
+          -1.0,
+          0,
+          "unused ingress port"
+      );
+      job.sideband.ingress_port = 4'(port);
+    end
     wrap_up();
     measure($sformatf(
             "tc_smoke_frames=%0d corrected=%0d records=%0d",
