@@ -338,9 +338,7 @@ Every test was run on its listed seed on the current RTL. Built as
 tests stop at the first clock edge, because some checkers assert their reset
 properties on flops that simulation has not reset yet (see the known issues).
 The figures below come from the same bench built without
-``dv/tc/checkers/checkers.f``, where 18 tests pass and ``tc_top_capture``
-fails because ``irq`` stays high for one cycle after a pop has brought
-``CAPTURE_LEVEL`` below ``CAPTURE_THRESHOLD``.
+``dv/tc/checkers/checkers.f``, where all 19 tests pass.
 
 .. list-table::
    :header-rows: 1
@@ -360,9 +358,9 @@ fails because ``irq`` stays high for one cycle after a pop has brought
      - pass
      - 16,000 stamps, latency 2 cycles on every one, variation 0
    * - ``tc_top_capture``
-     - fail
+     - pass
      - 1,020 records equal to the model's in content and order, none
-       dropped; ``irq`` one cycle late to fall after two pops
+       dropped
    * - ``tc_top_capture_full``
      - pass
      - 1,200 records offered, 1,024 kept, 176 dropped and counted
@@ -387,7 +385,7 @@ fails because ``irq`` stays high for one cycle after a pop has brought
      - pass
      - 24 abort beats ignored by idle MACs, none ended a frame
 
-Over the 19 runs every one of the 116 bins of the covergroups listed below was hit.
+Over the 19 runs every one of the 117 bins of the covergroups listed below was hit.
 
 Cover points
 ------------
