@@ -385,7 +385,8 @@ The figures below come from the same bench built without
      - pass
      - 24 abort beats ignored by idle MACs, none ended a frame
 
-Over the 19 runs every one of the 117 bins of the covergroups listed below was hit.
+Over the 19 runs every one of the 117 bins of the covergroups listed below
+was hit.
 
 Cover points
 ------------
