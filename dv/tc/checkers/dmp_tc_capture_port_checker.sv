@@ -160,6 +160,14 @@ module dmp_tc_capture_port_checker
     end
   end
 
+  // Hold the reset checks until the first reset edge, because flops start random in simulation
+  bit reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+
   head_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) !head_wrong_q)
   else $error("%s", detail_q);
@@ -189,7 +197,7 @@ module dmp_tc_capture_port_checker
   else $error("level %0d above the depth", queue_regs_level);
 
   queue_empty_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !queue_regs_head_valid && queue_regs_level == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !queue_regs_head_valid && queue_regs_level == '0)
   else $error("queue not empty in reset");
 
 endmodule

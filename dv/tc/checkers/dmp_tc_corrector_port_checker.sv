@@ -520,6 +520,14 @@ module dmp_tc_corrector_port_checker
     end
   end
 
+  // Hold the reset checks until the first reset edge, because flops start random in simulation
+  bit reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+
   // Input stream rules
   in_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n) in_tvalid && !in_tready |=> in_tvalid)
@@ -543,11 +551,11 @@ module dmp_tc_corrector_port_checker
 
   // Output stream rules
   in_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !in_tready)
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !in_tready)
   else $error("tx_in tready high in reset");
 
   out_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !out_tvalid)
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !out_tvalid)
   else $error("tx_out tvalid high in reset");
 
   out_valid_held :

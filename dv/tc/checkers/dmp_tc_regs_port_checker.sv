@@ -158,6 +158,14 @@ module dmp_tc_regs_port_checker
     end
   end
 
+  // Hold the reset checks until the first reset edge, because flops start random in simulation
+  bit reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+
   // Manager rules
   apb_enable_with_select :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
@@ -194,11 +202,11 @@ module dmp_tc_regs_port_checker
   else $error("wait state at offset %03h", paddr);
 
   apb_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !pready)
   else $error("pready high in reset");
 
   irq_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq)
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !irq)
   else $error("irq high in reset");
 
   apb_error_rule :

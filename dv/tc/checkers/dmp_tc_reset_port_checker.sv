@@ -33,13 +33,20 @@ module dmp_tc_reset_port_checker
   assign ready_expect = rst_n && high_count_q >= 2'(SYNC_CYCLES);
   assign first_cycle  = rst_n && high_count_q == 2'(SYNC_CYCLES);
 
+  // Hold the reset checks until the first reset edge, because flops start random in simulation
+  bit reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   ready_after_two_cycles :
-  assert property (@(posedge clk) ready == ready_expect)
+  assert property (@(posedge clk) reset_seen_q |-> ready == ready_expect)
   else $error("ready %0d, expected %0d", ready, ready_expect);
 
   quiet_until_ready :
   assert property (@(posedge clk)
-      !ready_expect |-> tx_in_tready == '0 && tx_out_tvalid == '0 && stamp_valid == '0
+      reset_seen_q && !ready_expect |-> tx_in_tready == '0 && tx_out_tvalid == '0 && stamp_valid == '0
       && !pready && !irq)
   else
     $error(

@@ -44,6 +44,14 @@ module dmp_tc_stamp_port_checker
     end
   end
 
+  // Hold the reset checks until the first reset edge, because flops start random in simulation
+  bit reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+
   // Tap rules
   tap_keep_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -65,7 +73,7 @@ module dmp_tc_stamp_port_checker
     );
 
   stamp_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !stamp_valid)
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !stamp_valid)
   else $error("port %0d: stamp_valid high in reset", PORT);
 
   stamp_zero_when_idle :
