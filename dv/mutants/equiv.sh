@@ -43,6 +43,7 @@ PY
 list=rtl/dmp.f
 case $file in
   rtl/hsr/*) list=rtl/hsr/dmp_hsr.f ;;
+  rtl/tc/*) list=rtl/tc/dmp_tc.f ;;
 esac
 sources=$(grep -E '\.s?v$' "$list" | tr '\n' ' ')
 gate_sources=${sources/$file/$work/gate.sv}
