@@ -280,8 +280,9 @@ Tests
        phase falls 0 to 2 cycles before the next frame's first beat
      -
    * - ``tc_top_saturation``
-     - Residence over ``MAX_RESIDENCE``, correctionField near the positive
-       limit and negative
+     - Residence over ``MAX_RESIDENCE``, residences predicted from the MAC
+       models to fall one unit over, exactly at and one unit under the
+       limit, correctionField near the positive limit and negative
      -
    * - ``tc_top_damaged``
      - Bad FCS and tuser on event messages, odd lengths, frames ending inside
@@ -378,6 +379,10 @@ The figures below come from the same bench built without
    * - ``tc_top_time_step``
      - pass
      - 6 steps, 142 frames saturated on the epoch
+   * - ``tc_top_saturation``
+     - pass
+     - 8 residences one unit over the limit saturated, 16 at or under it
+       corrected
    * - ``tc_top_reset_mid_traffic``
      - pass
      - 8 fragments dropped, 8 MACs aborted in mid-frame
