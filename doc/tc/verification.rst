@@ -336,7 +336,7 @@ Results
 
 Every test was run on its listed seed on the current RTL with the bench as
 ``dv/benches/tc_top.f`` builds it, bound checkers included, and all 19 pass.
-The whole list takes about 75 s of CPU time, 21 s of it in
+The whole list runs in about 75 s, 21 s of it in
 ``tc_top_line_rate``.
 
 .. list-table::
