@@ -435,7 +435,8 @@ A saturated frame counts ``CNT_SATURATED`` of its port and sets
 FCS and errors
 --------------
 
-When ``FCS_PRESENT`` is 1 the stream carries the FCS as its last four octets.
+When ``FCS_PRESENT`` is 1 the stream carries the FCS as its last four octets,
+and every frame must then be at least five octets long.
 The corrector checks the incoming FCS and writes over the last four octets the
 Ethernet CRC-32 of all octets before them as they leave. A frame is damaged
 when its incoming FCS is wrong or ``tx_in_tuser`` was high on any of its
@@ -510,8 +511,11 @@ The host reads the oldest record from ``CAPTURE_WORD0`` to ``CAPTURE_WORD3``
 and removes it by writing ``COMMAND.CAPTURE_POP``. Any access after the pop
 reads the next record. A record that entered the queue in cycle t' is counted
 in ``CAPTURE_LEVEL`` and readable by every read whose access phase is in cycle
-t' + 4 or later, and by no earlier read. While the queue is empty,
+t' + 4 or later, and by no earlier read. While no record is readable,
 ``CAPTURE_WORD0`` to ``CAPTURE_WORD3`` read 0 and a pop does nothing.
+``INT_STATUS.CAPTURE_LEVEL`` is 1 in every cycle in which a read of
+``CAPTURE_LEVEL`` would return a value at or above a nonzero
+``CAPTURE_THRESHOLD``.
 
 Registers
 ---------
@@ -685,9 +689,11 @@ Each port p has a block at 0x100 + 0x40 x p:
      - Frames that left with ``tx_out_tuser`` set
 
 Counters are 32 bits wide and wrap. A frame is counted by the cycle after its
-tlast beat leaves. ``COMMAND.CLEAR_COUNTERS`` clears every per-port counter,
-``TOD_STEP_COUNT`` and ``CAPTURE_DROP_COUNT``, and an event in the same cycle
-is lost. A sticky ``INT_STATUS`` bit set by an event in the cycle of a
+tlast beat leaves. ``TOD_STEP_COUNT``, ``CAPTURE_DROP_COUNT``,
+``CNT_RESET_DROP`` and the sticky ``INT_STATUS`` bits show an event at most 3
+cycles after it. ``COMMAND.CLEAR_COUNTERS`` clears every per-port counter,
+``TOD_STEP_COUNT`` and ``CAPTURE_DROP_COUNT``, and an event counted in the
+same cycle is lost. A sticky ``INT_STATUS`` bit set in the access cycle of a
 write-1-to-clear stays set. ``irq`` is high in the cycle after
 ``INT_STATUS & INT_MASK`` is nonzero.
 
