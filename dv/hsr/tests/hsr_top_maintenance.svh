@@ -24,6 +24,21 @@ class hsr_top_maintenance extends dmp_hsr_top_test;
     progress($sformatf("%0d single copies sent in %s", FRAMES, prp_mode ? "PRP" : "HSR"));
   endtask
 
+  // Entries seen on A only, two and four to a bucket, which one visit frees and counts together
+  task shared_buckets(int base);
+    int counts[2] = '{2, 4};
+    foreach (counts[k]) begin
+      int bucket = $urandom_range(0, NUM_BUCKETS - 1);
+      for (int j = 0; j < counts[k]; j++) begin
+        bit [47:0] source = node(base + 8 * k + j);
+        void'(env.send(PORT_A, hsr(source, dmp_hsr_seq_in_bucket(source, 6'(j), 10'(bucket)))));
+        env.wait_cycles(40);
+      end
+    end
+    env.wait_verdicts();
+    progress("two and four entries seen on A placed in shared buckets");
+  endtask
+
   // Let the sweeper visit every bucket twice, reading the table while it runs
   task sweep_twice();
     longint finish_cycle = env.cycle() + 2 * SWEEP_CYCLES;
@@ -71,6 +86,7 @@ class hsr_top_maintenance extends dmp_hsr_top_test;
     env.configure(1'b0);
     env.host.write(REG_FORGET_TIME, 32'd1);
     single_copies(1'b0, 100);
+    shared_buckets(500);
     env.read_counters();
     sweep_twice();
     freed = env.model.sweeps_freed;
