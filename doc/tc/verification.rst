@@ -448,3 +448,125 @@ The model takes these readings where the specification leaves a choice.
   words.
 * A step is looked for from the cycle after the first cycle after reset, so
   the epoch is 0 in that first cycle.
+
+Corrector testbench
+-------------------
+
+The corrector has a testbench of its own, ``dv/benches/tc_corrector.f`` with
+the top module ``dmp_tc_corrector_tb``. It drives one ``dmp_tc_corrector``
+(port 5) directly: the input stream with its sideband, ``tod_ns``,
+``step_units_epoch_q``, the configuration structs, the MAC's
+``out_tready`` and ``out_offset``. It binds the checkers of
+``dv/tc/checkers/checkers.f`` like the top-level bench, and it takes its
+expected frames from ``correct_frame()`` of the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - File
+     - Contents
+   * - ``dv/tc/unit/corrector/dmp_tc_corrector_tb_pkg.sv``
+     - The frame class of the bench, with what the bench saw of each frame
+   * - ``dv/tc/unit/corrector/dmp_tc_corrector_tb.sv``
+     - The corrector, the per-cycle driver and monitors, the MAC and the
+       model comparison
+   * - ``dv/tc/unit/corrector/dmp_tc_corrector_tests.svh``
+     - One task per test
+
+The bench works on the rising edge. In each cycle it takes the beats that
+were accepted on the input and taken on the output, then drives the next
+cycle's inputs. It keeps the configuration, ``TX_LATENCY`` and the
+ingress port's ``LINK_DELAY`` of the cycle in which a first beat is accepted.
+When the MAC takes a frame's first beat in cycle a, the bench keeps
+``tod_ns`` and ``step_units_epoch_q`` of that cycle and presents a random
+offset below 819,200 on ``out_offset`` in cycle a + ``TX_OFFSET_DELAY``, with
+random values in every other cycle. When the tlast beat has left, the model
+gives the octets and tuser that the frame must carry, and the bench compares
+them octet for octet. It also checks that each transmit record comes in the
+cycle after the tlast beat leaves with the model's fields and T_out, and that
+the counter events of every frame have come by that cycle. Between frames
+and on every beat but the first, the sideband and idle data are random.
+
+``step_units_epoch_q`` is changed only while the MAC has been stalled for
+several cycles, so that E(a) is the same whichever cycle near a the
+corrector samples. You should keep that in mind when you add a test,
+because the port list does not say in which cycle the corrector compares the
+epoch.
+
+The port checker of the corrector adds its own checks in every test: the
+handshake rules, the null abort beat, beats in order with unchanged octets
+outside the correctionField and FCS windows, the FCS and tuser of every
+frame, ``in_tready`` high exactly while fewer than ``DELAY_LINE_BEATS``
+beats are held, each beat offered in cycle c + ``DELAY_CYCLES`` when nothing
+holds it, and every beat offered within ``DELAY_CYCLES`` + 1 cycles once it
+is free.
+
+Run the list, or one test, with the regression runner::
+
+   DMP_BUILD=build/tcunit python3 dv/run_tests.py --jobs 2 --bench tc_corrector
+   DMP_BUILD=build/tcunit python3 dv/run_tests.py --jobs 2 --test tc_corrector_latency
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - ``tc_corrector_latency``
+     - Target 2. 160 frames back to back with the MAC always ready, event
+       messages of every tag layout, general messages, other frames, one
+       bad FCS and one tuser error. Every beat must leave exactly
+       ``DELAY_CYCLES`` after it came in, no idle cycle may come into the
+       output, and every FCS must be good but those of the two damaged
+       frames
+   * - ``tc_corrector_alignment``
+     - Every event message type with no tag, 802.1Q, HSR and both, even
+       and odd lengths, E2E and P2P, from switch ports and one-step host
+       frames with capture, with the FCS on the stream and without it
+   * - ``tc_corrector_truncated``
+     - Sync frames cut from five octets before the correctionField to the
+       end of the common header, every tag layout, both FCS options
+   * - ``tc_corrector_limit``
+     - correctionField values near the positive limit, at it, most
+       negative and zero, with E2E and with a P2P ``LINK_DELAY`` that
+       carries the sum over
+   * - ``tc_corrector_saturate``
+     - Residence over and under ``MAX_RESIDENCE``, a negative residence, an
+       invalid stamp and an epoch change with frames waiting
+   * - ``tc_corrector_stalls``
+     - MAC stalls of 1, 3, 12 and 40 cycles on each first beat and of 1, 2
+       and 5 cycles on every correctionField beat
+   * - ``tc_corrector_back_to_back``
+     - Short and long frames with no gap, the MAC ready 100, 85 and 50 % of
+       the cycles
+   * - ``tc_corrector_damaged``
+     - Bad FCS and tuser on the first, a correctionField and the last beats
+       of event messages, with both FCS options
+   * - ``tc_corrector_config``
+     - ``ENABLE`` 0 pass-through of good and damaged frames, and changes of
+       every configuration field in the cycle a first beat is offered and
+       in mid-frame
+   * - ``tc_corrector_reset``
+     - Resets in mid-frame with the MAC ready and stalling, the abort beat,
+       the dropped fragment and its ``reset_drop`` event, a reset while
+       idle, and a first beat taken in the first cycle after reset
+   * - ``tc_corrector_random``
+     - 2,500 random frames of every kind, with random gaps, stalls,
+       configuration changes, time steps and epoch changes
+
+Each test prints a ``MEASURE`` line. ``tc_corrector_latency`` reports the
+smallest and largest latency, their difference, the number of beats, the
+idle cycles and the good and bad FCS counts.
+
+In the last run of the list, ``tc_corrector_latency`` measured a latency of
+exactly 7 cycles on all 5,899 beats, with no variation, no idle cycle and
+158 good and 2 bad output FCS for the 2 damaged frames.
+``tc_corrector_limit``, ``saturate``, ``damaged``, ``back_to_back`` and
+``latency`` pass. ``tc_corrector_alignment``, ``truncated``, ``stalls``,
+``config``, ``reset`` and ``random`` fail on the checker's
+``on_time_when_free`` alone: the corrector offers a beat one cycle after
+c + ``DELAY_CYCLES`` when the MAC took the beat before it, or the beat that
+the FCS rule waits for came in, in cycle c + ``DELAY_CYCLES`` - 1. Every
+frame of those runs matches the model, and the bound of ``DELAY_CYCLES`` + 1
+holds.
