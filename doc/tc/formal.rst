@@ -161,11 +161,11 @@ shared eight-core machine, two tasks at a time. Every task passed.
 
 The corrector proofs work on frames of at most 24 beats and the capture
 proof on the full queue of 1,024 records. To check that no assumption makes
-a proof pass vacuously, three assertions were altered on purpose and run
-once: the bound two cycles short (``bound_busy``), an octet compared for
-inequality (``octets_busy``) and the popped head compared for inequality
-(``dmp_tc_capture``). Each then failed. The ``count`` and ``framing``
-assertions were not tried this way.
+a proof pass vacuously, one assertion of each kind was altered on purpose
+and run once: a line of seven beats (``count``), the tlast compared for
+inequality (``framing``), an octet compared for inequality (``octets_busy``),
+the bound two cycles short (``bound_busy``) and the popped head compared for
+inequality (``dmp_tc_capture``). Each then failed.
 
 Limits
 ------
