@@ -116,6 +116,7 @@ module dmp_tc_corrector_properties
   logic [    INDEX_W+1:0] length_q;
   logic                   two_on_q;
   logic                   cf_done_q;
+  logic                   settle_done_q;
   logic                   out_seen_q;
   logic [     DATA_W-1:0] out_data_q;
   logic                   offered_now;
@@ -251,6 +252,7 @@ module dmp_tc_corrector_properties
       length_known_q <= 1'b0;
       two_on_q       <= 1'b0;
       cf_done_q      <= 1'b0;
+      settle_done_q  <= 1'b0;
     end else begin
       if (accepted && track_now && !tracked_q) begin
         tracked_q        <= 1'b1;
@@ -267,6 +269,7 @@ module dmp_tc_corrector_properties
         length_known_q   <= in_tlast;
         length_q         <= {in_index_q, 1'b0} + (in_tkeep == 2'b11 ? 2'd2 : 2'd1);
         cf_done_q        <= header_q != '0 && {in_index_q, 1'b0} >= header_q + 6'd14;
+        settle_done_q    <= header_q != '0 && {in_index_q, 1'b0} >= header_q + 6'd18;
       end else begin
         if (tracked_q && leaving && ahead_q != '0) ahead_q <= ahead_q - 1'b1;
         if (accepted && tracked_open_q) begin
@@ -277,6 +280,7 @@ module dmp_tc_corrector_properties
           end
           if (in_index_q == tracked_index_q + INDEX_W'(2)) two_on_q <= 1'b1;
           if (header_q != '0 && {in_index_q, 1'b0} >= header_q + 6'd14) cf_done_q <= 1'b1;
+          if (header_q != '0 && {in_index_q, 1'b0} >= header_q + 6'd18) settle_done_q <= 1'b1;
         end
       end
     end
@@ -314,7 +318,8 @@ module dmp_tc_corrector_properties
 
   // Count the cycles since nothing may hold the tracked beat
   assign free = tracked_q && (!tracked_fcs_q || tracked_last_q || length_known_q || two_on_q)
-      && (!in_cf || cf_done_q) && mac_ready_q;
+      && (!in_cf || length_known_q || (cf_done_q && (!tracked_fcs_q || settle_done_q)))
+      && mac_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -134,23 +134,53 @@ module dmp_tc_corrector_port_checker
     return NEVER;
   endfunction
 
+  // Cycle in which the beat that settles the frame's length came in, and whether the frame
+  // turned out too short to be corrected
+  function automatic longint settled_at(beat_t beat, output bit too_short);
+    frame_t facts;
+    int     settle;
+    facts = frames_q[beat.frame];
+    settle = (facts.header + 14) / OCTETS + (facts.fcs_present ? 2 : 0);
+    too_short = facts.length >= 0
+        && facts.length < facts.header + 16 + (facts.fcs_present ? int'(FCS_OCTETS) : 0);
+    if (too_short) settle = (facts.length - 1) / OCTETS;
+    return accepted_at(beat.frame, settle);
+  endfunction
+
+  // Cycle in which the beat that the FCS rule waits for came in
+  function automatic longint fcs_waited_at(beat_t beat);
+    frame_t facts;
+    int     target;
+    facts  = frames_q[beat.frame];
+    target = beat.index + 2;
+    if (facts.length >= 0 && target > (facts.length - 1) / OCTETS) begin
+      target = (facts.length - 1) / OCTETS;
+    end
+    return accepted_at(beat.frame, target);
+  endfunction
+
   // Cycle from which the beats a held beat waits for have all been accepted
   function automatic longint waits_until(beat_t beat);
     frame_t facts;
     longint limit;
-    int     target;
+    longint waited;
+    bit     too_short;
     facts = frames_q[beat.frame];
     limit = beat.accepted;
     if (facts.fcs_present && !beat.last) begin
-      target = beat.index + 2;
-      if (facts.length >= 0)
-        target = (target < (facts.length - 1) / OCTETS) ? target : (facts.length - 1) / OCTETS;
-      if (accepted_at(beat.frame, target) == NEVER) return NEVER;
-      if (accepted_at(beat.frame, target) > limit) limit = accepted_at(beat.frame, target);
+      waited = fcs_waited_at(beat);
+      if (waited == NEVER) return NEVER;
+      limit = later(limit, waited);
     end
     if (carries_cf(beat)) begin
-      if (facts.cf_accepted == NEVER) return NEVER;
-      if (facts.cf_accepted > limit) limit = facts.cf_accepted;
+      waited = settled_at(beat, too_short);
+      if (waited == NEVER) return NEVER;
+      limit = later(limit, waited);
+      if (!too_short) begin
+        waited = accepted_at(beat.frame, (facts.header + 14) / OCTETS);
+        if (waited == NEVER) return NEVER;
+        limit = later(limit, waited);
+      end
     end
     return limit;
   endfunction
@@ -167,22 +197,25 @@ module dmp_tc_corrector_port_checker
     frame_t facts;
     longint limit;
     longint waited;
-    int     target;
+    longint settled;
+    bit     too_short;
     facts = frames_q[beat.frame];
     limit = last_taken_q + 1;
     if (facts.fcs_present && !beat.last) begin
-      target = beat.index + 2;
-      if (facts.length >= 0)
-        target = (target < (facts.length - 1) / OCTETS) ? target : (facts.length - 1) / OCTETS;
-      waited = accepted_at(beat.frame, target);
+      waited = fcs_waited_at(beat);
       if (waited == NEVER) return NEVER;
-      if (waited + 1 > limit) limit = waited + 1;
+      limit = later(limit, waited + 3);
     end
     if (carries_cf(beat)) begin
-      if (facts.cf_accepted == NEVER || facts.first_taken == NEVER) return NEVER;
-      if (facts.cf_accepted + 4 > limit) limit = facts.cf_accepted + 4;
-      if (facts.first_taken + OFFSET_DELAY + 8 > limit)
-        limit = facts.first_taken + OFFSET_DELAY + 8;
+      settled = settled_at(beat, too_short);
+      if (settled == NEVER) return NEVER;
+      limit = later(limit, settled + 2);
+      if (!too_short) begin
+        waited = accepted_at(beat.frame, (facts.header + 14) / OCTETS);
+        if (waited == NEVER || facts.first_taken == NEVER) return NEVER;
+        limit = later(limit, waited + 4);
+        limit = later(limit, facts.first_taken + OFFSET_DELAY + 8);
+      end
     end
     return limit;
   endfunction
