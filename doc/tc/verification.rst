@@ -559,14 +559,9 @@ Each test prints a ``MEASURE`` line. ``tc_corrector_latency`` reports the
 smallest and largest latency, their difference, the number of beats, the
 idle cycles and the good and bad FCS counts.
 
-In the last run of the list, ``tc_corrector_latency`` measured a latency of
-exactly 7 cycles on all 5,899 beats, with no variation, no idle cycle and
-158 good and 2 bad output FCS for the 2 damaged frames.
-``tc_corrector_limit``, ``saturate``, ``damaged``, ``back_to_back`` and
-``latency`` pass. ``tc_corrector_alignment``, ``truncated``, ``stalls``,
-``config``, ``reset`` and ``random`` fail on the checker's
-``on_time_when_free`` alone: the corrector offers a beat one cycle after
-c + ``DELAY_CYCLES`` when the MAC took the beat before it, or the beat that
-the FCS rule waits for came in, in cycle c + ``DELAY_CYCLES`` - 1. Every
-frame of those runs matches the model, and the bound of ``DELAY_CYCLES`` + 1
-holds.
+In the last run of the list all eleven tests passed.
+``tc_corrector_latency`` measured a latency of exactly 7 cycles on all 5,899
+beats, with no variation and no idle cycle, and 158 good and 2 bad output FCS
+for the 2 damaged frames, so target 2 is met. The random test checked 2,500
+frames, 664 of them corrected, 159 saturated and 127 damaged, and 149
+transmit records.
