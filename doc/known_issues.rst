@@ -100,14 +100,21 @@ HSR/PRP engine
   counters and the live-eviction rule. The pipeline model takes errored
   frames and runts on port A only, and the message model has one remote and
   one own key, to stay within five minutes.
-* The mutants of the HSR/PRP slot scheduler and register block (``m031`` to
-  ``m034``, ``m038``, ``m040``, ``m046``, ``m049``, ``m051``, ``m052``,
-  ``m054`` and ``m055``) are not run by ``make mutants``. Four of them
-  survive their tests and are equivalent: ``m040`` writes ``'0`` for
-  ``1'b0`` (proved by ``dv/mutants/equiv.sh m040 dmp_hsr_regs``), ``m049``
-  sets ``head_ended_q`` at issue where the next capture clears it first,
-  ``m052`` changes a default that every field assignment below it
-  overrides, and ``m055`` sets ``frame_parity`` of maintenance tokens, which
-  the table never reads. The block's two waivers are taken by the parser's
-  ``m041`` and ``m057``, so these four stay unwaived and the two units stay
-  out of ``MUTANT_UNITS``. The other eight were killed in a run of all 30.
+* Two of the 30 HSR/PRP mutants are waived as equivalent without a proof.
+  ``m041`` also clears the middle SA word on idle cycles, and every
+  descriptor reads the SA only after the first beat of its frame. ``m055``
+  sets the lowest bit of the scheduler's token by default, which only
+  maintenance tokens keep (as ``frame_parity``), and the table reads the
+  parity of head and end tokens only. eqy cannot prove either on its own
+  unit, because the unit's state or token output differs, and a proof of the
+  scheduler with the table behind it (two buckets) was stopped unfinished.
+* ``make mutants`` does not repeat the eqy proofs that the waivers of
+  ``m012``, ``m040`` and ``m057`` name, because eqy splits ``m012`` at its
+  reduced table size into 3,856 partitions, about three hours of proofs.
+  ``make mutants MUTANT_PROOFS=1`` runs them. The proofs of ``m040`` and
+  ``m057`` take a few minutes each.
+* The HSR/PRP cover points are sampled at the end of each top-level and
+  corner-case test from the events that the reference model counted. They
+  show which cases the traffic reached, and the monitor checks the RTL
+  against the model in each of them, but no cover point watches the RTL
+  itself.

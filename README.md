@@ -77,7 +77,7 @@ customer's figures.
 | Table command latency at the tap-rule limit | | 14 to 20 cycles (polled) | `make test` (`top/top_line_rate`) |
 | Alarm lateness after T + TAL, 1,024 subscriptions lapsing together | never early, at most 15 us late | never early (alarm_early=0), at most 13.55 us late, no record dropped | `make test` (`corner/corner_storm`) |
 | Record timestamps against the model | equal to the cycle | 0 mismatches in 6,714 records, never decreasing | `make test` (`corner/corner_timestamps`) |
-| RTL line and branch coverage of both blocks, cover points | 90%, every cover point | 99.5% of lines, 100% of branches, 286 of 286 Durant-MAP cover points, no exclusion. The HSR/PRP cover points are counted by its model, and the tests that require them fail when one is missed | `make coverage` |
+| RTL line and branch coverage of both blocks, cover points | 90%, every cover point | 99.5% of lines, 100% of branches, 286 of 286 Durant-MAP cover points, no exclusion. HSR/PRP engine alone, over its 61 test runs: 100% of lines and branches, 62 of 62 cover points counted from the coverage data | `make coverage` (HSR/PRP: its benches with `--coverage` and `dv/coverage_check.py --block`) |
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 2 waived as equivalent (two rows whose lines the state-stage change removed were replaced by two new draws) | `make mutants` |
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
 | Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
@@ -152,7 +152,7 @@ table rules, ordering, registers and reset.
 | Duplicates passed at line rate, copies up to 100 us apart | fewer than 1 in 10,000 over at least 200,000 frames | 0 of 50,178 second copies over 201,090 frames on three taps, copies up to 98 us apart | `make test` (`hsr_corner/hsr_corner_duplicate_target`) |
 | Own frames removed when their ring copies return within 100 us | all | 33,734 of 33,734 | `make test` (`hsr_corner/hsr_corner_duplicate_target`) |
 | Verdicts, table contents and counters against the reference model | equal | equal in every top and corner test, and 0 differences against tshark's HSR and PRP dissectors | `make test` (`hsr_top/*`, `hsr_corner/*`) |
-| Mutants | 30, every one killed or at most 2 waived | parser, table and verdict units (18 rows, in CI): 16 killed, 2 waived as equivalent. Scheduler and register block (12 rows, not in CI): 8 killed, 4 survive as equivalent, which the two waivers cannot cover | `make mutants` |
+| Mutants | 30, every one killed or at most 2 waived | all 30 rows in CI: 26 killed, 2 proved equivalent by eqy (`m040`, `m057`), 2 waived as equivalent without a proof (`m041`, `m055`). Three rows left with their lines (two dead lines removed, one moved to a new unit) and three were drawn in their place. `m065` was killed in a run of its row after its test changed | `make mutants MUTANT_PROOFS=1` (HSR/PRP units) |
 | Same-bucket forwarding and slot determinism | proved | forwarding proved by k-induction at depth 12 with 4 buckets, slot determinism by k-induction at depth 24 | `make formal` |
 | Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 6.5 and 3.1 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.39 ns worst setup slack (slow corner), 27,657 cells, 6 SRAM macros, 0.51 mm² logic, 1.58 mm² macros | `make synth SYNTH_TOP=dmp_hsr_top` |
