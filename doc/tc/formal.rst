@@ -76,8 +76,9 @@ trace, because no property here depends on them.
    * - ``bound``, ``bound_busy``
      - Once the MAC is ready and the beats that the hold rule waits for have
        come in (the beat two places on or the tlast when ``FCS_PRESENT`` is
-       1, the last correctionField beat for a correctionField octet), the
-       followed beat is offered within ``DELAY_CYCLES`` + 1 cycles
+       1, and for a correctionField octet the last correctionField beat
+       and the beat that settles the frame's length), the followed beat is
+       offered within ``DELAY_CYCLES`` + 1 cycles
      - ``offered_within_bound_when_ready``
      - Full, and busy
 
@@ -115,8 +116,9 @@ including the drops of a full queue and of a busy source.
 Results
 -------
 
-The run times below were measured with ``FORMAL_JOBS=2 make formal`` on a
-shared eight-core machine, two tasks at a time. Every task passed.
+The run times below were measured with ``FORMAL_JOBS=2 bash dv/formal/run.sh
+'dmp_tc_*'``, the runner of ``make formal``, on a shared eight-core machine,
+two tasks at a time. Every task passed.
 
 .. list-table::
    :header-rows: 1
@@ -129,35 +131,35 @@ shared eight-core machine, two tasks at a time. Every task passed.
    * - ``dmp_tc_corrector/count``
      - ``abc pdr``
      - Unbounded
-     - 177 s
+     - 87 s
    * - ``dmp_tc_corrector/framing``
      - ``abc bmc3``
      - 17 cycles
-     - 42 s
+     - 30 s
    * - ``dmp_tc_corrector/framing_busy``
      - ``abc bmc3``
      - 40 cycles
-     - 57 s
+     - 39 s
    * - ``dmp_tc_corrector/octets``
      - ``abc bmc3``
      - 14 cycles
-     - 70 s
+     - 45 s
    * - ``dmp_tc_corrector/octets_busy``
      - ``abc bmc3``
      - 34 cycles
-     - 201 s
+     - 108 s
    * - ``dmp_tc_corrector/bound``
      - ``abc bmc3``
      - 18 cycles
-     - 88 s
+     - 101 s
    * - ``dmp_tc_corrector/bound_busy``
      - ``abc bmc3``
      - 40 cycles
-     - 201 s
+     - 94 s
    * - ``dmp_tc_capture``
      - ``smtbmc yices``
      - 12 cycles
-     - 70 s
+     - 58 s
 
 The corrector proofs work on frames of at most 24 beats and the capture
 proof on the full queue of 1,024 records. To check that no assumption makes
