@@ -4,9 +4,26 @@
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
-out=build/gates
-top=dmp_top
-test=top_smoke
+top=${GATES_TOP:-dmp_top}
+out=build/gates/$top
+
+# Pick the reset bench, the test and the bench file list of the top
+case $top in
+  dmp_top)
+    reset_bench=tb_gates_reset
+    test=top_smoke
+    bench_top=tb_top
+    ;;
+  dmp_hsr_top)
+    reset_bench=tb_gates_hsr_reset
+    test=hsr_top_smoke
+    bench_top=tb_hsr_top
+    ;;
+  *)
+    echo "gates: GATES_TOP must be dmp_top or dmp_hsr_top"
+    exit 1
+    ;;
+esac
 
 # Yosys abc can hang on a long TMPDIR or an unset TERM
 export TMPDIR=/tmp TERM=xterm
@@ -55,8 +72,8 @@ failed=0
 # Reset from unknown state in Icarus with the PDK cell models
 echo "gates: reset from X, icarus, log in $out/reset.log"
 reset_ok=0
-if iverilog -g2012 -gno-specify -o "$out/reset.vvp" -s tb_gates_reset \
-    dv/gates/tb_gates_reset.v dv/gates/dmp_sram_models.v "$netlist" \
+if iverilog -g2012 -gno-specify -o "$out/reset.vvp" -s $reset_bench \
+    dv/gates/$reset_bench.v dv/gates/dmp_sram_models.v "$netlist" \
     "$cells/verilog/sg13g2_stdcell.v" "$cells/verilog/sg13g2_udp.v" > "$out/reset_build.log" 2>&1; then
   # Icarus cannot model the ifnone paths of three cells, which -gno-specify drops anyway
   grep -v "sorry: ifnone with an edge-sensitive path" "$out/reset_build.log" || true
@@ -93,9 +110,9 @@ if yosys -q -l "$out/cells.log" -p "read_liberty -ignore_miss_func $cells/lib/sg
   else
     echo "gates: building the top-level bench, log in $out/${test}_build.log"
     if timeout 5400 verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-        -j 2 -Mdir "$out/bench" -f dv/gates/top_gates.f > "$out/${test}_build.log" 2>&1; then
+        -j 2 -Mdir "$out/bench" -f dv/gates/${test%_smoke}_gates.f > "$out/${test}_build.log" 2>&1; then
       set +e
-      timeout 3600 "$out/bench/Vtb_top" +TEST=$test +verilator+seed+1 +verilator+rand+reset+2 2>&1 |
+      timeout 3600 "$out/bench/V$bench_top" +TEST=$test +verilator+seed+1 +verilator+rand+reset+2 2>&1 |
         tee "$out/$test.log" | grep --line-buffered -E "^\[[0-9]+\]|TEST"
       status=${PIPESTATUS[0]}
       set -e

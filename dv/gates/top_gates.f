@@ -1,7 +1,7 @@
 // Top-level bench on the synthesized netlist
 --top-module tb_top
 --timescale 1ps/1ps
-build/gates/netlist_cells.v
+build/gates/dmp_top/netlist_cells.v
 dv/gates/dmp_sram_models.v
 +incdir+dv/tb
 +incdir+dv/tests
