@@ -20,7 +20,9 @@ PYTHON ?= python3
 # Units whose mutants run in CI, named as in dv/mutants/mutants.tsv
 MUTANT_UNITS := dmp_frame_parser dmp_parser_walker dmp_slot_scheduler dmp_table_hash dmp_match_table dmp_state_rmw dmp_supervision dmp_verdict dmp_event_queue dmp_regs dmp_regs_irq dmp_regs_pkg dmp_init_ctrl \
   dmp_hsr_parser dmp_hsr_scheduler dmp_hsr_dup_table dmp_hsr_table_decide dmp_hsr_table_control \
-  dmp_hsr_head_outcome dmp_hsr_verdict dmp_hsr_verdict_hold dmp_hsr_regs
+  dmp_hsr_head_outcome dmp_hsr_verdict dmp_hsr_verdict_hold dmp_hsr_regs \
+  dmp_tc_step_detect dmp_tc_rx_stamp dmp_tc_capture_queue dmp_tc_regs dmp_tc_regs_counters dmp_tc_top \
+  dmp_tc_corrector dmp_tc_walker dmp_tc_delay_line dmp_tc_correction dmp_tc_fcs_check dmp_tc_crc32
 
 # Unit or reduced-size top taken through the layout flow, with its top
 # parameters as name value pairs, its square core side in um (empty to follow
