@@ -41,17 +41,21 @@ Targets and sign-off steps
   gone, because the scheduler now reads a waiting descriptor from the parser,
   which holds it for a tap-rule interval. The scheduler has not been laid out
   since.
-* The match table and the event queue were not routed. At 20 percent
-  utilization and a placement density of 0.45 their first layouts had
-  +0.43 ns and +0.19 ns of setup slack after clock tree synthesis, but
-  global routing stopped on congestion, with 1,358 and 5,733 overflowed
-  routing cells. A second layout of the match table under the new budgets,
-  with the global router allowed past congestion (``-allow_congestion`` in
-  ``GLOBAL_ROUTE_ARGS``) so that the detailed router judges the routing, met
-  setup after clock tree synthesis (0.00 ns, estimated wires) and has not
-  been routed to the end. A second layout of the event queue, with the same
-  global route option, had not finished global routing when this list was
-  last updated.
+* The match table and event queue layouts are not finished. Their first
+  layouts stopped in global routing on congestion, because the macro placer
+  stacked the SRAMs in columns with 40 um channels between facing pin edges
+  (Timing, Macro rows of the match table and the event queue). With the
+  macro rows of ``syn/config.mk`` the match table routes globally without
+  overflow and has 0.00 ns setup (the ``table_rmw_token_s3`` outputs at the
+  slow corner) and +0.20 ns hold after the repair that follows global
+  routing, but its detailed routing was still in pin access at the deadline.
+  The event queue routes globally without overflow as well, with +0.01 ns
+  setup (``sup_queue_valid`` into the staging records, through hold
+  buffers that its short input paths need) and +0.16 ns hold, and its
+  detailed routing was stopped at the deadline. Both units have less setup
+  margin than the routed result may need. Moving the match table's clock
+  port to the east edge, beside the output flops, would give its outputs
+  about 1 ns of the clock latency back.
 * The state stage needs a core utilization of 20 percent and a placement
   density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
   six SRAM macros. At the default of 40 percent global routing stopped on

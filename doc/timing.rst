@@ -273,16 +273,19 @@ Unit layouts
 then ``syn/pnr_report.tcl`` checks the routed result with parasitics
 extracted from it: every signal net has wires, the detailed router reports
 no DRC violation, and setup and hold slack are not negative at either
-corner. Units with SRAM macros are laid out at a core utilization of 20
-percent and a placement density of 0.45 (``PNR_UTILIZATION=20
-PNR_DENSITY=0.45``).
+corner. The state stage and supervision are laid out at a core utilization
+of 20 percent and a placement density of 0.45 (``PNR_UTILIZATION=20
+PNR_DENSITY=0.45``). The match table and the event queue have a floorplan of
+their own in ``syn/config.mk`` (see Macro rows of the match table and the
+event queue below) and take no options.
 
 The table gives the state of each unit, with slack over both corners and
 extracted parasitics where the unit was routed. The command is
-``make pnr PNR_TOP=<unit>``, with the two options above for the match table,
-the event queue and supervision. A first attempt was laid out under an even
-split of every boundary, before the flop row of the budget existed, and a
-second under the budgets above.
+``make pnr PNR_TOP=<unit>``, with the two options above for supervision and
+for the first two attempts of the match table and the event queue. A first
+attempt was laid out under an even split of every boundary, before the flop
+row of the budget existed, and a second under the budgets above. The third
+attempt of the match table and the event queue has the macro rows.
 
 .. list-table::
    :header-rows: 1
@@ -330,10 +333,24 @@ second under the budgets above.
        tightest from the command bucket in ``sched_table_token_s0`` to a
        way SRAM address. Global routing was allowed past congestion
        and the routed result is not judged yet
+   * - ``dmp_match_table``
+     - 3
+     - Not finished. Macro rows on the registered scheduler token: 19,404
+       cells, global routing without overflow (Metal3 at 46 percent),
+       0.00 ns setup after the repair that follows global routing (the
+       ``table_rmw_token_s3`` outputs at the slow corner) and +0.20 ns hold.
+       Detailed routing was still in pin access at the deadline
    * - ``dmp_event_queue``
      - 1
      - +0.19 ns setup after clock tree synthesis, but global routing stopped
        on congestion (5,733 overflowed routing cells)
+   * - ``dmp_event_queue``
+     - 3
+     - Not finished. Macro rows: 21,064 cells, global routing without
+       overflow (Metal3 at 41 percent), +0.01 ns setup after the repair that
+       follows global routing (``sup_queue_valid`` into the staging records
+       at the slow corner) and +0.16 ns hold. Detailed routing was stopped
+       in pin access, because it could not end before the deadline
    * - ``dmp_supervision``
      - 1
      - Not met, laid out for information before the state-stage boundary
@@ -347,6 +364,14 @@ second under the budgets above.
        against the budgets above, has +0.75 ns setup (the
        ``verdict_regs_port_count`` outputs at the slow corner, which now
        have 20 percent of the period) and +0.19 ns hold
+
+The match table's ``table_rmw_token_s3`` outputs leave from flops and have
+2.25 ns of the period in the unit. Its clock port sits on the west edge with
+the scheduler token, and the clock reaches the output flops at the east edge
+after 1.5 ns, which leaves almost nothing for clock-to-output and the output
+buffer. Moving the clock port to the east edge would give these paths the
+short end of the tree. The input paths, which have 2.85 ns in hand, would
+then get the long end. That change is not made.
 
 The hold paths of the scheduler are an artefact of the unit budget. Its
 minimum input delay of 0.3 ns does not include the clock latency of the

@@ -69,16 +69,27 @@ export IO_CONSTRAINTS = $(DMP_ROOT)/syn/dmp_event_queue_pins.tcl
 export TAPCELL_TCL = $(DMP_ROOT)/syn/dmp_macro_rows_tapcell.tcl
 endif
 
+# Slot scheduler
+# The eight parser descriptors, the host command and the token give the
+# scheduler about 3,200 ports around a small core. A 500 um core holds them at
+# one track of spacing.
+ifeq ($(DMP_TOP),dmp_slot_scheduler)
+DMP_CORE_UNIT = 500
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Floorplan
 # The power ring needs a core of at least 100 um placed 20 um inside the die.
-# A unit with macro rows has its own die. Otherwise DMP_CORE gives the side of
-# a square core in um, or the core follows the utilization.
+# A unit with macro rows has its own die. Otherwise DMP_CORE, or the unit's
+# own side, gives the side of a square core in um, or the core follows the
+# utilization.
 ifneq ($(DMP_DIE_AREA),)
 export DIE_AREA = $(DMP_DIE_AREA)
 export CORE_AREA = $(DMP_CORE_AREA)
-else ifneq ($(DMP_CORE),)
-export DIE_AREA = 0 0 $(shell echo $$(($(DMP_CORE) + 40))) $(shell echo $$(($(DMP_CORE) + 40)))
-export CORE_AREA = 20 20 $(shell echo $$(($(DMP_CORE) + 20))) $(shell echo $$(($(DMP_CORE) + 20)))
+else ifneq ($(or $(DMP_CORE),$(DMP_CORE_UNIT)),)
+DMP_CORE_SIDE = $(or $(DMP_CORE),$(DMP_CORE_UNIT))
+export DIE_AREA = 0 0 $(shell echo $$(($(DMP_CORE_SIDE) + 40))) $(shell echo $$(($(DMP_CORE_SIDE) + 40)))
+export CORE_AREA = 20 20 $(shell echo $$(($(DMP_CORE_SIDE) + 20))) $(shell echo $$(($(DMP_CORE_SIDE) + 20)))
 else
 export CORE_UTILIZATION = $(or $(DMP_UTILIZATION),40)
 export CORE_MARGIN = 20

@@ -62,7 +62,7 @@ engine `dmp_hsr_top`, described in its own section below.
 | `make model` | Murphi models (needs the Debian package `rumur`) |
 | `make synth` | Yosys synthesis and OpenSTA timing at 80 MHz, slow and fast corners (`SYNTH_TOP=dmp_hsr_top` for the HSR/PRP engine) |
 | `make pnr` | OpenROAD flow for one unit (`PNR_TOP`), or `dmp_top` through global placement (`PNR_STAGE=3_3_place_gp`) |
-| `make gates` | The synthesized netlist leaves reset from X in Icarus and passes `top_smoke` in Verilator |
+| `make gates` | The synthesized netlist leaves reset from X in Icarus and passes `top_smoke` in Verilator (`GATES_TOP=dmp_hsr_top` for the HSR/PRP engine with `hsr_top_smoke`) |
 
 `bash .ci/run` installs what it needs and runs lint, elab, test, mutants, coverage and formal.
 
@@ -82,15 +82,16 @@ customer's figures.
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
 | Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
 | Whole design at 80 MHz, before layout | no negative setup slack | +2.43 ns worst setup slack (slow corner), 106,990 cells, 22 SRAM macros, 2.08 mm² logic, 3.24 mm² macros | `make synth` |
-| Whole design after global placement | no negative setup slack | not met: -0.98 ns on three paths into the match table's SRAM addresses, 79 of 82 unit pairs met | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp` |
-| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes (measured before the state-stage boundary change, not run since) | `make gates` |
+| Whole design after global placement | no negative setup slack | not run on the RTL with the registered scheduler token. Before it: -0.98 ns on three paths through the scheduler's S0 multiplexer into the match table's SRAM addresses, which the token register removes, 79 of 82 unit pairs met | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp` |
+| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes with L of 22 cycles (RTL with the registered scheduler token) | `make gates` |
 | Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 5,530 cells, +1.13 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
 | State stage layout at 80 MHz | routed, no DRC, no negative slack | 9,345 cells, +1.59 ns setup, +0.08 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
 | Supervision layout at 80 MHz | routed, no DRC, no negative slack | 6,815 cells, +3.34 ns setup, +0.02 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
 | Register block layout at 80 MHz | routed, no DRC, no negative slack | 5,552 cells, +0.15 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_regs` |
 | Verdict stage layout at 80 MHz | routed, no DRC, no negative slack | +1.84 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_verdict` |
-| Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | not met after two attempts: setup +0.002 ns after clock tree synthesis, hold repair stopped at its buffer limit with -0.066 ns | `make pnr PNR_TOP=dmp_slot_scheduler` |
-| Match table and event queue layouts at 80 MHz | routed, no DRC, no negative slack | not met: global routing stopped on congestion at 20 percent utilization | `make pnr PNR_TOP=dmp_match_table PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
+| Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | not finished on the RTL with the registered token. Two attempts on the RTL before it missed (hold repair stopped at its buffer limit with -0.066 ns) | `make pnr PNR_TOP=dmp_slot_scheduler` |
+| Match table layout at 80 MHz | routed, no DRC, no negative slack | not finished: with the macro rows 19,404 cells, global routing without overflow, 0.00 ns setup and +0.20 ns hold after global routing, detailed routing not finished at the deadline. Earlier attempts stopped on congestion | `make pnr PNR_TOP=dmp_match_table` |
+| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not finished: with the macro rows 21,064 cells, global routing without overflow, +0.01 ns setup and +0.16 ns hold after global routing, detailed routing stopped at the deadline. Earlier attempts stopped on congestion | `make pnr PNR_TOP=dmp_event_queue` |
 
 Layout figures are with extracted parasitics at both corners. `make synth`
 times the netlist without wires. The whole design is past the size at which
@@ -102,13 +103,16 @@ period (`doc/timing.rst`, Unit boundaries).
 Release 1.0 is not marked. Its sign-off needs every unit routed with no DRC
 violation and no negative slack, and the whole design placed without negative
 setup slack. The slot scheduler, the match table and the event queue layouts
-and three paths between units after placement still miss, as
-`doc/known_issues.rst` lists with the best figure of each.
+and the placement of the whole design on the current RTL are not finished,
+as `doc/known_issues.rst` lists with the best figure of each.
 
-The units with SRAM macros are laid out at 20 percent core utilization and a
-placement density of 0.45 (`PNR_UTILIZATION=20 PNR_DENSITY=0.45`) to leave
-routing room around the macros. At the default of 40 percent, global routing
-of the state stage stopped on congestion.
+The state stage and supervision are laid out at 20 percent core utilization
+and a placement density of 0.45 (`PNR_UTILIZATION=20 PNR_DENSITY=0.45`) to
+leave routing room around their macros. At the default of 40 percent, global
+routing of the state stage stopped on congestion. The match table and the
+event queue have their own floorplan, two rows of macros with every pin edge
+facing one logic band (`doc/timing.rst`, Macro rows of the match table and
+the event queue).
 
 ## HSR/PRP engine
 
@@ -156,6 +160,7 @@ table rules, ordering, registers and reset.
 | Same-bucket forwarding and slot determinism | proved | forwarding proved by k-induction at depth 12 with 4 buckets, slot determinism by k-induction at depth 24 | `make formal` |
 | Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 6.5 and 3.1 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.39 ns worst setup slack (slow corner), 27,657 cells, 6 SRAM macros, 0.51 mm² logic, 1.58 mm² macros | `make synth SYNTH_TOP=dmp_hsr_top` |
+| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `hsr_top_smoke` passes | `make gates GATES_TOP=dmp_hsr_top` |
 
 The engine is synthesized and timed but not laid out.
 
