@@ -277,7 +277,8 @@ corner. The state stage and supervision are laid out at a core utilization
 of 20 percent and a placement density of 0.45 (``PNR_UTILIZATION=20
 PNR_DENSITY=0.45``). The match table and the event queue have a floorplan of
 their own in ``syn/config.mk`` (see Macro rows of the match table and the
-event queue below) and take no options.
+event queue below) and take no options. The slot scheduler has a 500 um
+square core, whose edges hold its 3,181 ports at one track of spacing.
 
 The table gives the state of each unit, with slack over both corners and
 extracted parasitics where the unit was routed. The command is
@@ -436,7 +437,9 @@ unit's neighbours in ``dmp_top`` (``syn/dmp_match_table_pins.tcl``,
 table from the west and the state stage token leaves to the east. The event
 queue takes supervision records on the east and faces the register block on
 the west. ``syn/config.mk`` sets the die of each unit, which is smaller than
-the 20 percent die before.
+the 20 percent die before. The event queue cuts its rows back to the whole
+macro halo (``syn/dmp_macro_rows_tapcell.tcl``), because the power grid
+found no stripe for a row left in the gap between two banks.
 
 .. list-table::
    :header-rows: 1
