@@ -565,3 +565,126 @@ beats, with no variation and no idle cycle, and 158 good and 2 bad output FCS
 for the 2 damaged frames, so target 2 is met. The random test checked 2,500
 frames, 664 of them corrected, 159 saturated and 127 damaged, and 149
 transmit records.
+
+Mutants
+-------
+
+The block has 30 mutants, rows ``m066`` to ``m095`` of
+``dv/mutants/mutants.tsv``. They were drawn once by ``dv/mutants/draw.py``
+with the seed ``transparent-clock`` over every module of ``rtl/tc/`` except
+the package, 15 on lines that the script classes as control logic and 15 on
+data lines. Each unit names the test that must fail in
+``dv/mutants/units.tsv``. The corrector and its submodules use
+``tc_corrector_random``, and the other units a top-level test. ``make
+mutants`` runs these rows with those of the other two blocks. To run this
+block alone, give ``dv/mutants/run.sh`` its units::
+
+   bash dv/mutants/run.sh $(make -s mutant-units | tr ' ' '\n' | grep '^dmp_tc_')
+
+No row was drawn from ``dmp_tc_regs_counters``, ``dmp_tc_top`` or
+``dmp_tc_crc32``.
+
+Six mutants first survived the test of their unit, so the bench
+``tc_top_added`` was added with three tests that catch them. Its testbench
+module repeats that of ``tc_top`` and takes its tests from its own package,
+because the tests of ``tc_top`` are dispatched from one list in their
+package.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Test
+     - Rows
+     - What it checks
+   * - ``tc_top_domain_capture``
+     - ``m083``, ``m092``
+     - Receive records of event messages in domains 0, 3 and 7, all of
+       them with the filter off and ``DOMAIN`` at 3, and only those of
+       domain 3 with the filter on
+   * - ``tc_top_status_bits``
+     - ``m085``, ``m088``
+     - ``INT_STATUS.CAPTURE_LEVEL`` and ``INT_STATUS.CAPTURE_DROP`` as
+       reads see them, before and after the queue fills, and after a
+       clear
+   * - ``tc_top_step_bounds``
+     - ``m077``, ``m087``
+     - Steps counted with ``TOD_STEP_MIN`` at 13 against increments of
+       12 ns and 13 ns, and no step when ``tod_ns`` carries into bit 32
+
+Two mutants are equivalent and waived. ``m081`` drops ``!beat_start`` from
+``at_sequence_id``, where a first beat can never lie past the header, and
+``dv/mutants/equiv.sh`` proves it with eqy (the command is in the row).
+``m069`` loads the stamp flops in every cycle. They already hold zero
+whenever ``stamp_valid_p2`` is low, but the proof fails because eqy starts
+the ``stamp_p2`` partitions from states that the design never reaches, so
+this waiver has no proof.
+
+The table gives the result of ``bash dv/mutants/run.sh`` on the units of
+``rtl/tc/``, the block's part of ``make mutants``, with the bound checkers in
+the benches. The eqy proof of ``m081`` was run on its own, because
+``run.sh`` repeats proofs only with ``MUTANT_PROOFS=1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Outcome
+     - Rows
+     - Target
+   * - Killed by their test
+     - 28
+     - Every row killed or waived
+   * - Waived, proved equivalent by eqy
+     - 1 (``m081``)
+     - Proof command in the row
+   * - Waived without a proof
+     - 1 (``m069``)
+     - At most 2
+   * - Survived, did not build, timed out or gone
+     - 0
+     - 0
+
+Coverage
+--------
+
+``make coverage`` reports the line and branch figures of each block's RTL
+folder on its own line, ``rtl/tc/`` for this block, and fails when one is
+below 90%. It then lists every bin of this block's covergroups with its hit
+count and fails when a bin that is not excluded was never hit.
+``dv/coverage_check.py --block`` restricts the check to one block, so you
+can check the data of the transparent-clock benches alone::
+
+   DMP_BUILD=build/tc python3 dv/run_tests.py --coverage \
+     --bench tc_top --bench tc_top_added --bench tc_corrector
+   verilator_coverage --write build/tc/coverage/merged.dat build/tc/coverage/tests/*.dat
+   verilator_coverage --write-info build/tc/coverage/merged.info build/tc/coverage/merged.dat
+   python3 dv/coverage_check.py --info build/tc/coverage/merged.info \
+     --data build/tc/coverage/merged.dat --exclusions dv/coverage_exclusions.txt \
+     --block "transparent-clock engine"
+
+The figures below come from the commands above, run on every test of
+``tc_top``, ``tc_top_added`` and ``tc_corrector``. All 33 tests passed.
+``make coverage`` itself, over the whole regression, was not run for this
+section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Figure
+     - Measured
+     - Target
+   * - ``rtl/tc/`` lines
+     - 773 of 773 (100%)
+     - 90%
+   * - ``rtl/tc/`` branches
+     - 421 of 421 (100%)
+     - 90%
+   * - Cover points
+     - 117 of 117
+     - Each hit at least once
+
+No exclusion is needed for this block, and ``dv/coverage_exclusions.txt``
+has none.
+
