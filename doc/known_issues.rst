@@ -39,8 +39,10 @@ Targets and sign-off steps
   flow stopped in hold repair at its limit of 3,208 buffers with -0.066 ns
   left on the 2,512 inputs that ``pending_desc_q`` captured. That copy is
   gone, because the scheduler now reads a waiting descriptor from the parser,
-  which holds it for a tap-rule interval. The scheduler has not been laid out
-  since.
+  which holds it for a tap-rule interval. A third layout on that RTL, on a
+  500 um core for its 3,181 ports, had +0.99 ns setup and +0.20 ns hold
+  after clock tree synthesis with 255 hold buffers (estimated wires), and
+  was not routed by the deadline.
 * The match table and event queue layouts are not finished. Their first
   layouts stopped in global routing on congestion, because the macro placer
   stacked the SRAMs in columns with 40 um channels between facing pin edges

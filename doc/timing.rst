@@ -315,6 +315,12 @@ attempt of the match table and the event queue has the macro rows.
        The flow stopped in hold repair at its limit of 3,208 buffers with
        -0.066 ns left, on the 2,512 paths from ``parser_sched_desc_p2`` into
        ``pending_desc_q``
+   * - ``dmp_slot_scheduler``
+     - 3
+     - Not finished. Registered token, 500 um core: 7,330 cells, +0.99 ns
+       setup after clock tree synthesis (the ``sched_table_token_s0``
+       outputs at the slow corner), +0.20 ns hold after 255 hold buffers.
+       Routing did not end before the deadline
    * - ``dmp_regs``
      - 1
      - -1.70 ns setup after clock tree synthesis from ``init_regs_ready``
