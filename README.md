@@ -9,8 +9,9 @@ supervision deadlines, and reports lapses and recoveries through a
 timestamped event queue. The block is written in SystemVerilog for IHP SG13G2
 with one core clock of 80 MHz.
 
-The repository also holds a companion block that is used alone, the HSR/PRP
-engine `dmp_hsr_top`, described in its own section below.
+The repository also holds two companion blocks, each used alone and
+described in its own section below: the HSR/PRP engine `dmp_hsr_top` and the
+IEEE 1588 transparent-clock engine `dmp_tc_top`.
 
 ```
  tap[0..7] ─► dmp_frame_parser x8 ─► dmp_slot_scheduler ─► dmp_match_table ─► dmp_state_rmw ─► dmp_verdict ─► verdict[0..7]
@@ -45,22 +46,23 @@ engine `dmp_hsr_top`, described in its own section below.
 | --- | --- |
 | `rtl/` | RTL, file lists `rtl/dmp.f` and `rtl/dmp_sram_macros.f` |
 | `rtl/hsr/` | HSR/PRP engine RTL, file list `rtl/hsr/dmp_hsr.f` |
-| `dv/` | Reference models, testbenches, checkers, formal and Murphi models, mutants (`dv/hsr/` for the HSR/PRP engine) |
-| `doc/` | Interface specification, microarchitecture, verification, design review (`doc/hsr/` for the HSR/PRP engine) |
+| `rtl/tc/` | Transparent-clock engine RTL, file list `rtl/tc/dmp_tc.f` |
+| `dv/` | Reference models, testbenches, checkers, formal and Murphi models, mutants (`dv/hsr/` and `dv/tc/` for the companion blocks) |
+| `doc/` | Interface specification, microarchitecture, verification, design review (`doc/hsr/` and `doc/tc/` for the companion blocks) |
 | `syn/` | Synthesis, timing and layout scripts and constraints |
-| `sw/` | C register headers `dmp_regs.h` and `dmp_hsr_regs.h` with their checks |
+| `sw/` | C register headers `dmp_regs.h`, `dmp_hsr_regs.h` and `dmp_tc_regs.h` with their checks |
 
 ## Use
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both tops and both RAM builds, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on the three tops and both RAM builds, Verible format check |
 | `make test` | Unit and top-level regression, ends with `N passed, N failed` |
-| `make elab` | Yosys elaboration of both tops, fails on a latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys elaboration of the three tops, fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | Planted one-line faults of the enabled units against their tests |
 | `make formal` | SymbiYosys proofs |
 | `make model` | Murphi models (needs the Debian package `rumur`) |
-| `make synth` | Yosys synthesis and OpenSTA timing at 80 MHz, slow and fast corners (`SYNTH_TOP=dmp_hsr_top` for the HSR/PRP engine) |
+| `make synth` | Yosys synthesis and OpenSTA timing at 80 MHz, slow and fast corners (`SYNTH_TOP=dmp_hsr_top` or `dmp_tc_top` for the companion blocks) |
 | `make pnr` | OpenROAD flow for one unit (`PNR_TOP`), or `dmp_top` through global placement (`PNR_STAGE=3_3_place_gp`) |
 | `make gates` | The synthesized netlist leaves reset from X in Icarus and passes `top_smoke` in Verilator (`GATES_TOP=dmp_hsr_top` for the HSR/PRP engine with `hsr_top_smoke`) |
 
@@ -161,6 +163,63 @@ table rules, ordering, registers and reset.
 | Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 6.5 and 3.1 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.39 ns worst setup slack (slow corner), 27,657 cells, 6 SRAM macros, 0.51 mm² logic, 1.58 mm² macros | `make synth SYNTH_TOP=dmp_hsr_top` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `hsr_top_smoke` passes | `make gates GATES_TOP=dmp_hsr_top` |
+
+The engine is synthesized and timed but not laid out.
+
+## Transparent-clock engine
+
+The transparent-clock engine (`dmp_tc_top`) is a separate top that makes the
+eight ports of the switch a one-step transparent clock of IEEE 1588-2019 for
+PTP over Ethernet, as the power utility profile of IEC/IEEE 61850-9-3 uses it.
+It stamps every received frame with its ingress time, sits inline in the eight
+transmit streams in front of the MACs, adds each event message's residence
+time (and in peer-to-peer mode the ingress link delay) to its correctionField
+and writes a new FCS. It keeps the wire times of chosen event messages for the
+host. It uses only the project's RAM wrapper and reset synchronizer, so it
+builds alone from `rtl/tc/dmp_tc.f`. `doc/tc/interface.rst` specifies its
+ports, MAC contract, formats, correction rules, registers and reset.
+
+```
+ rx tap[0..7] ─► dmp_tc_rx_stamp x8 ─────────────────► ingress stamp[0..7] (kept by the switch)
+                        │ rx records
+ tx in[0..7] ──► dmp_tc_corrector x8 ────────────────► tx out[0..7] (to the MACs, tready back)
+ (sideband: stamp,      │ walker, delay line, correction, FCS check
+  port, host flags)     │ tx records
+                        ▼
+ tod_ns ─► dmp_tc_step_detect (epoch)     dmp_tc_capture_queue (16 sources, 1,024 records in SRAM)
+ APB4 ◄─► dmp_tc_regs ◄───────────────────────────┘
+  irq ◄─────┘
+```
+
+- Eight receive taps, 16 bits with tkeep, tlast and tuser, never stalled,
+  with the MAC's sub-cycle delimiter offset. A stamp comes 2 cycles after
+  every tlast, with a valid bit, the time epoch and the message class.
+- Eight inline transmit paths with a delay line of at most 8 beats, a fixed
+  delay of 7 cycles, tready passed upstream from the line's room, and no idle
+  cycle put into a busy stream.
+- Corrections in E2E and P2P mode and one-step corrections from the host, in
+  correctionField units with the MAC offsets. Saturation to
+  0x7FFF_FFFF_FFFF_FFFF for an invalid stamp, a time step, a residence over
+  `MAX_RESIDENCE` or an overflow, each counted.
+- FCS check and regeneration, with damaged frames leaving with a bad FCS and
+  tuser error. A null abort beat after reset.
+- Time steps of `tod_ns` counted into a 2-bit epoch that every stamp carries.
+- Receive and transmit capture records drained round-robin into a 1,024-record
+  SRAM queue, read through APB4 with a level interrupt and a drop count.
+- APB4 registers with per-port latencies, link delays and counters, with a C
+  register header in `sw/dmp_tc_regs.h`.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Corrected correctionField against the model, and correction against the wire's delimiter times | equal to the bit, within 1 ns, all 8 ports at line rate with 64-octet frames, residence 0 to 1 ms, MAC stalls, drifting MAC clocks | 20,800 of 20,800 frames equal to the bit, 9,705 corrections, worst error 0.500 ns | `make test` (`tc_top/tc_top_line_rate`) |
+| Corrector delay D, first beat in to first beat out with the MAC ready | 8 cycles or less, exact, no idle cycle in a busy stream, every output FCS good unless the input's was bad or errored | 7 cycles for 95,930 of 95,930 beats at the top and 5,899 of 5,899 at the unit, no idle cycle, 158 good and 2 bad output FCS for 2 damaged frames | `make test` (`tc_top/tc_top_latency`, `tc_corrector/tc_corrector_latency`) |
+| Stamp latency L_R after tlast | 8 cycles or less, no variation, all 8 taps at line rate | 2 cycles, variation 0, 16,000 stamps | `make test` (`tc_top/tc_top_stamps`) |
+| Capture records against the model | equal in content and order, lost only by a full queue and then counted | 1,020 of 1,020 equal, 0 dropped. With the queue left full, 1,200 offered, 1,024 kept, 176 dropped and counted | `make test` (`tc_top/tc_top_capture`, `tc_top/tc_top_capture_full`) |
+| Fields against tshark's PTP dissector | equal | messageType, domainNumber, sequenceId and correctionField equal on every compared frame | `make test` (`tc_top/*`) |
+| RTL line and branch coverage, cover points | 90%, every cover point | 773 of 773 lines and 421 of 421 branches of `rtl/tc/`, 117 of 117 cover bins, over the block's own benches | `make coverage` (block check, `doc/tc/verification.rst`) |
+| Mutants | 30, every one killed or at most 2 waived | 28 killed, 1 proved equivalent by eqy (`m081`), 1 waived as equivalent without a proof (`m069`) | `make mutants` (transparent-clock units) |
+| Corrector octets, beats and bound, capture drain | proved, a bounded proof with its depth | beat count proved without a bound (pdr). Framing, octets outside the windows and the hold bound to depths 14 to 18 with free gaps and stalls, 34 to 40 with a busy stream, at frames of up to 24 beats. Capture drain in order and without loss to depth 12 | `make formal` |
+| Whole engine at 80 MHz, before layout | no negative setup slack | +3.73 ns worst setup slack (slow corner), 96,760 cells, 4 SRAM macros, 1.87 mm² logic, 0.95 mm² macros | `make synth SYNTH_TOP=dmp_tc_top` |
 
 The engine is synthesized and timed but not laid out.
 
