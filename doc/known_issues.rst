@@ -140,3 +140,34 @@ Transparent-clock engine
 * Verilator counts no line point on a continuous assignment, so the line
   figure of ``rtl/tc/`` covers the procedural blocks only. A ``?:`` in an
   ``assign`` counts as a branch.
+* The engine is synthesized and timed (``make synth SYNTH_TOP=dmp_tc_top``)
+  but not laid out. Its layout is not yet part of its sign-off steps.
+* The engine is large for its function: 17,772 flops and 1.87 mm² of logic
+  before layout (``make synth SYNTH_TOP=dmp_tc_top``), about 0.13 mm² for each
+  corrector. Most of it is the pipelined residence and correction arithmetic
+  and the record fields. Registers could be shared between the residence and
+  the link-delay sum, and this has not been done.
+* The correction stage reads the frame context that the corrector latched at
+  the first beat until cycle a + 7 without a copy of its own. This is safe
+  because a frame that is corrected or recorded has at least 15 beats, so the
+  next frame's first beat comes later. The corrector's microarchitecture note
+  gives the argument, and no assertion checks it.
+* The corrector proofs with free gaps and stalls reach depths 14 to 18,
+  about the first ten beats of a frame. The correctionField and FCS windows
+  are reached only by the tasks that assume a busy switch and a ready MAC.
+  The proofs hold the time inputs constant and cover neither a second reset
+  nor the discard before the first start bit, which the corrector bench
+  checks against the model. The capture-drain proof reaches depth 12, so a
+  full queue and whole drain rounds are covered only by the tests.
+* ``queue_regs_drop`` is one bit, so two records dropped in one cycle would
+  count once. Every record belongs to a frame of at least 24 beats, so this
+  cannot happen, and the capture queue checker asserts it.
+* The corrector bench drives one port and changes the epoch only while the
+  MAC stalls. The top bench reads counters while traffic is quiet, checks
+  ``irq`` only in cycles in which the model knows ``INT_STATUS``, turns the
+  wire-time check off across time steps and with a drifting ``tod_ns``, and
+  does not compare with tshark the few PTP messages cut short of their
+  messageLength.
+* The register blocks of the three blocks repeat the same APB decode, because
+  each block builds alone from its own file list and shares only the RAM
+  wrappers and the reset synchronizer.
