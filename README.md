@@ -142,7 +142,8 @@ table rules, ordering, registers and reset.
   or without the FCS on the tap.
 - A duplicate table of 1,024 buckets x 5 entries in six 1P_1024x64 SRAM
   macros (1.58 mm²), with an exact compare of {SA, SeqNr}, insertion with
-  eviction, same-bucket forwarding in one decision stage, a sweeper and a
+  eviction, same-bucket forwarding in one decision stage, a sweeper that
+  keeps at least every second maintenance slot whatever the host reads, and a
   programmable forget time.
 - Cut-through forwarding on the ring, taken back when the frame ends with a
   MAC error or a bad tag, and store-and-forward when cut-through is off.
@@ -160,8 +161,8 @@ table rules, ordering, registers and reset.
 | Verdicts, table contents and counters against the reference model | equal | equal in every top and corner test, and 0 differences against tshark's HSR and PRP dissectors | `make test` (`hsr_top/*`, `hsr_corner/*`) |
 | Mutants | 30, every one killed or at most 2 waived | all 30 rows in CI: 26 killed, 2 proved equivalent by eqy (`m040`, `m057`), 2 waived as equivalent without a proof (`m041`, `m055`). Three rows left with their lines (two dead lines removed, one moved to a new unit) and three were drawn in their place. `m065` was killed in a run of its row after its test changed | `make mutants MUTANT_PROOFS=1` (HSR/PRP units) |
 | Same-bucket forwarding and slot determinism | proved | forwarding proved by k-induction at depth 12 with 4 buckets, slot determinism by k-induction at depth 24 | `make formal` |
-| Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 6.5 and 3.1 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
-| Whole engine at 80 MHz, before layout | no negative setup slack | +3.39 ns worst setup slack (slow corner), 27,657 cells, 6 SRAM macros, 0.51 mm² logic, 1.58 mm² macros | `make synth SYNTH_TOP=dmp_hsr_top` |
+| Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 7.7 and 4.0 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
+| Whole engine at 80 MHz, before layout | no negative setup slack | +3.38 ns worst setup slack (slow corner), 27,732 cells, 6 SRAM macros | `make synth SYNTH_TOP=dmp_hsr_top` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `hsr_top_smoke` passes | `make gates GATES_TOP=dmp_hsr_top` |
 
 The engine is synthesized and timed but not laid out.
