@@ -159,6 +159,8 @@ table rules, ordering, registers and reset.
 | Duplicates passed at line rate, copies up to 100 us apart | fewer than 1 in 10,000 over at least 200,000 frames | 0 of 50,178 second copies over 201,090 frames on three taps, copies up to 98 us apart | `make test` (`hsr_corner/hsr_corner_duplicate_target`) |
 | Own frames removed when their ring copies return within 100 us | all | 33,734 of 33,734 | `make test` (`hsr_corner/hsr_corner_duplicate_target`) |
 | Verdicts, table contents and counters against the reference model | equal | equal in every top and corner test, and 0 differences against tshark's HSR and PRP dissectors | `make test` (`hsr_top/*`, `hsr_corner/*`) |
+| Host table reads back to back for longer than one wrap of the age stamp, frames expiring | no first copy discarded, table and verdicts equal to the model | 44,912 reads and 45,615 sweeps over 1,087,323 cycles, `CntDuplicateB` 0, table words, verdicts and counters equal to the model | `make test` (`hsr_top_wrap/hsr_top_read_wrap`) |
+| RTL line and branch coverage, cover points | 90%, every cover point | 888 of 888 lines and 425 of 425 branches of `rtl/hsr/`, 62 of 62 cover points, over the block's own benches | `make coverage` (block check) |
 | Mutants | 30, every one killed or at most 2 waived | all 30 rows in CI: 26 killed, 2 proved equivalent by eqy (`m040`, `m057`), 2 waived as equivalent without a proof (`m041`, `m055`). Three rows left with their lines (two dead lines removed, one moved to a new unit) and three were drawn in their place. `m065` was killed in a run of its row after its test changed | `make mutants MUTANT_PROOFS=1` (HSR/PRP units) |
 | Same-bucket forwarding and slot determinism | proved | forwarding proved by k-induction at depth 12 with 4 buckets, slot determinism by k-induction at depth 24 | `make formal` |
 | Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 7.7 and 4.0 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
