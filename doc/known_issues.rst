@@ -40,9 +40,9 @@ Targets and sign-off steps
   left on the 2,512 inputs that ``pending_desc_q`` captured. That copy is
   gone, because the scheduler now reads a waiting descriptor from the parser,
   which holds it for a tap-rule interval. A third layout on that RTL, on a
-  500 um core for its 3,181 ports, had +0.99 ns setup and +0.20 ns hold
-  after clock tree synthesis with 255 hold buffers (estimated wires), and
-  was not routed by the deadline.
+  500 um core for its 3,181 ports, routed globally without overflow with
+  +0.88 ns setup and +0.20 ns hold (estimated wires), but its detailed
+  routing did not end before the deadline.
 * The match table and event queue layouts are not finished. Their first
   layouts stopped in global routing on congestion, because the macro placer
   stacked the SRAMs in columns with 40 um channels between facing pin edges

@@ -317,10 +317,11 @@ attempt of the match table and the event queue has the macro rows.
        ``pending_desc_q``
    * - ``dmp_slot_scheduler``
      - 3
-     - Not finished. Registered token, 500 um core: 7,330 cells, +0.99 ns
-       setup after clock tree synthesis (the ``sched_table_token_s0``
-       outputs at the slow corner), +0.20 ns hold after 255 hold buffers.
-       Routing did not end before the deadline
+     - Not finished. Registered token, 500 um core: +0.99 ns setup and
+       +0.20 ns hold after clock tree synthesis with 255 hold buffers. After
+       global routing without overflow and its repair, 7,538 cells, +0.88 ns
+       setup (the ``sched_table_token_s0`` outputs at the slow corner) and
+       +0.20 ns hold. Detailed routing did not end before the deadline
    * - ``dmp_regs``
      - 1
      - -1.70 ns setup after clock tree synthesis from ``init_regs_ready``
