@@ -134,9 +134,6 @@ Transparent-clock engine
   low. eqy fails on it because it starts the ``stamp_p2`` partitions from
   states that the design never reaches. ``make mutants`` repeats the proof
   of the other equivalent row, ``m081``, only with ``MUTANT_PROOFS=1``.
-* The bench ``tc_top_added`` has its own copy of the ``tc_top`` testbench
-  module, because the ``tc_top`` tests are dispatched from one list in their
-  package. A change to the ``tc_top`` testbench module must be made in both.
 * Verilator counts no line point on a continuous assignment, so the line
   figure of ``rtl/tc/`` covers the procedural blocks only. A ``?:`` in an
   ``assign`` counts as a branch.

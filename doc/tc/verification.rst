@@ -584,11 +584,8 @@ block alone, give ``dv/mutants/run.sh`` its units::
 No row was drawn from ``dmp_tc_regs_counters``, ``dmp_tc_top`` or
 ``dmp_tc_crc32``.
 
-Six mutants first survived the test of their unit, so the bench
-``tc_top_added`` was added with three tests that catch them. Its testbench
-module repeats that of ``tc_top`` and takes its tests from its own package,
-because the tests of ``tc_top`` are dispatched from one list in their
-package.
+Six mutants first survived the test of their unit, so three top-level tests
+were added to ``tc_top`` that catch them.
 
 .. list-table::
    :header-rows: 1
@@ -656,7 +653,7 @@ count and fails when a bin that is not excluded was never hit.
 can check the data of the transparent-clock benches alone::
 
    DMP_BUILD=build/tc python3 dv/run_tests.py --coverage \
-     --bench tc_top --bench tc_top_added --bench tc_corrector
+     --bench tc_top --bench tc_corrector
    verilator_coverage --write build/tc/coverage/merged.dat build/tc/coverage/tests/*.dat
    verilator_coverage --write-info build/tc/coverage/merged.info build/tc/coverage/merged.dat
    python3 dv/coverage_check.py --info build/tc/coverage/merged.info \
@@ -664,7 +661,7 @@ can check the data of the transparent-clock benches alone::
      --block "transparent-clock engine"
 
 The figures below come from the commands above, run on every test of
-``tc_top``, ``tc_top_added`` and ``tc_corrector``. All 33 tests passed.
+``tc_top`` and ``tc_corrector``. All 33 tests passed.
 ``make coverage`` itself, over the whole regression, was not run for this
 section.
 

@@ -222,6 +222,9 @@ package dmp_tc_top_tests_pkg;
   `include "tc_top_reset_mid_traffic.svh"
   `include "tc_top_reset_idle.svh"
   `include "tc_top_random.svh"
+  `include "tc_top_domain_capture.svh"
+  `include "tc_top_status_bits.svh"
+  `include "tc_top_step_bounds.svh"
 
   function automatic dmp_tc_top_test create_test(string name, dmp_tc_env env);
     case (name)
@@ -299,6 +302,18 @@ package dmp_tc_top_tests_pkg;
       end
       "tc_top_random": begin
         tc_top_random test = new(env);
+        return test;
+      end
+      "tc_top_domain_capture": begin
+        tc_top_domain_capture test = new(env);
+        return test;
+      end
+      "tc_top_status_bits": begin
+        tc_top_status_bits test = new(env);
+        return test;
+      end
+      "tc_top_step_bounds": begin
+        tc_top_step_bounds test = new(env);
         return test;
       end
       default: return null;
