@@ -96,8 +96,20 @@ Weaknesses
 HSR/PRP engine
 --------------
 
-* The HSR/PRP engine is synthesized and timed (``make synth
-  SYNTH_TOP=dmp_hsr_top``) but not laid out.
+* The layout of the whole HSR/PRP engine (``make pnr PNR_TOP=dmp_hsr_top
+  PNR_UTILIZATION=25 PNR_DENSITY=0.5``) is not signed off. The first attempt,
+  on the RTL before the sweeper and verdict changes, placed the six macros
+  with the flow's macro placer, met setup after clock tree synthesis and
+  routed globally without overflow (4 percent of the routing resources used)
+  with -0.06 ns of setup slack at the slow corner. Detailed routing then left
+  37,209 violations after its first pass, nearly all Metal2 shorts and
+  spacing, and was stopped unfinished at the deadline. The second attempt,
+  on the current RTL with the same settings, had not finished detailed
+  routing when this list was last updated. The match table and event queue
+  layouts met the same kind of failure and routed globally only once their
+  macros were placed in rows facing one logic band with the power grid
+  reaching every row, and that placement is the fix to carry over. Release
+  1.0 of the engine is not marked for this reason.
 * The age stamp wrap is simulated at stamp units of 8 and 16 cycles
   (benches ``hsr_table_wrap`` and ``hsr_top_wrap``), not at the default of
   4,096 cycles, whose wrap takes 268 million cycles.

@@ -167,7 +167,12 @@ table rules, ordering, registers and reset.
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.38 ns worst setup slack (slow corner), 27,732 cells, 6 SRAM macros | `make synth SYNTH_TOP=dmp_hsr_top` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `hsr_top_smoke` passes | `make gates GATES_TOP=dmp_hsr_top` |
 
-The engine is synthesized and timed but not laid out.
+The engine's layout is not signed off, so its release 1.0 is not marked. A
+first layout attempt (`make pnr PNR_TOP=dmp_hsr_top PNR_UTILIZATION=25
+PNR_DENSITY=0.5`) met setup after clock tree synthesis and routed globally
+without overflow with -0.06 ns of setup slack, and detailed routing left
+37,209 violations after its first pass and did not finish. The second attempt
+did not finish either, as `doc/known_issues.rst` lists.
 
 ## Transparent-clock engine
 
