@@ -83,7 +83,7 @@ customer's figures.
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 2 waived as equivalent (two rows whose lines the state-stage change removed were replaced by two new draws) | `make mutants` |
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
 | Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
-| Whole design at 80 MHz, before layout | no negative setup slack | +2.43 ns worst setup slack (slow corner), 106,990 cells, 22 SRAM macros, 2.08 mm² logic, 3.24 mm² macros | `make synth` |
+| Whole design at 80 MHz, before layout | no negative setup slack | +2.50 ns worst setup slack (slow corner), 100,776 cells, 22 SRAM macros, 1.92 mm² logic, 3.24 mm² macros | `make synth` |
 | Whole design after global placement | no negative setup slack | not run on the RTL with the registered scheduler token. Before it: -0.98 ns on three paths through the scheduler's S0 multiplexer into the match table's SRAM addresses, which the token register removes, 79 of 82 unit pairs met | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes with L of 22 cycles (RTL with the registered scheduler token) | `make gates` |
 | Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 5,530 cells, +1.13 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
