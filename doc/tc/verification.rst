@@ -662,8 +662,8 @@ can check the data of the transparent-clock benches alone::
 
 The figures below come from the commands above, run on every test of
 ``tc_top`` and ``tc_corrector``. All 33 tests passed.
-``make coverage`` itself, over the whole regression, was not run for this
-section.
+``make coverage`` over the whole regression gave the same figures for
+``rtl/tc/``.
 
 .. list-table::
    :header-rows: 1
