@@ -103,9 +103,10 @@ HSR/PRP engine
   routed globally without overflow (4 percent of the routing resources used)
   with -0.06 ns of setup slack at the slow corner. Detailed routing then left
   37,209 violations after its first pass, nearly all Metal2 shorts and
-  spacing, and was stopped unfinished at the deadline. The second attempt,
-  on the current RTL with the same settings, had not finished detailed
-  routing when this list was last updated. The match table and event queue
+  spacing, and was stopped unfinished. The second attempt, on the current
+  RTL with the same settings, routed globally without overflow with +0.57 ns
+  of setup slack, and its detailed routing was stopped unfinished in its
+  first pass. The match table and event queue
   layouts met the same kind of failure and routed globally only once their
   macros were placed in rows facing one logic band with the power grid
   reaching every row, and that placement is the fix to carry over. Release

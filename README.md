@@ -171,8 +171,9 @@ The engine's layout is not signed off, so its release 1.0 is not marked. A
 first layout attempt (`make pnr PNR_TOP=dmp_hsr_top PNR_UTILIZATION=25
 PNR_DENSITY=0.5`) met setup after clock tree synthesis and routed globally
 without overflow with -0.06 ns of setup slack, and detailed routing left
-37,209 violations after its first pass and did not finish. The second attempt
-did not finish either, as `doc/known_issues.rst` lists.
+37,209 violations after its first pass and did not finish. The second attempt,
+on the current RTL, routed globally with +0.57 ns of setup slack, and its
+detailed routing did not finish either, as `doc/known_issues.rst` lists.
 
 ## Transparent-clock engine
 
