@@ -26,6 +26,11 @@ package dmp_corner_tests_pkg;
   `include "corner_sweep_window.svh"
   `include "corner_stash_order.svh"
   `include "corner_registers.svh"
+  `include "corner_traffic_fields.svh"
+  `include "corner_traffic_long_frames.svh"
+  `include "corner_traffic_mac_errors.svh"
+  `include "corner_host_cmd_timing.svh"
+  `include "corner_host_table_order.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
@@ -91,6 +96,26 @@ package dmp_corner_tests_pkg;
       end
       "corner_registers": begin
         corner_registers test = new(env, name);
+        return test;
+      end
+      "corner_host_cmd_timing": begin
+        corner_host_cmd_timing test = new(env, name);
+        return test;
+      end
+      "corner_host_table_order": begin
+        corner_host_table_order test = new(env, name);
+        return test;
+      end
+      "corner_traffic_fields": begin
+        corner_traffic_fields test = new(env, name);
+        return test;
+      end
+      "corner_traffic_long_frames": begin
+        corner_traffic_long_frames test = new(env, name);
+        return test;
+      end
+      "corner_traffic_mac_errors": begin
+        corner_traffic_mac_errors test = new(env, name);
         return test;
       end
       default: return null;
