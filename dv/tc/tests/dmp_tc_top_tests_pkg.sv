@@ -226,6 +226,7 @@ package dmp_tc_top_tests_pkg;
   `include "tc_top_status_bits.svh"
   `include "tc_top_step_bounds.svh"
   `include "tc_top_register_errors.svh"
+  `include "tc_top_epoch_edges.svh"
 
   function automatic dmp_tc_top_test create_test(string name, dmp_tc_env env);
     case (name)
@@ -319,6 +320,10 @@ package dmp_tc_top_tests_pkg;
       end
       "tc_top_register_errors": begin
         tc_top_register_errors test = new(env);
+        return test;
+      end
+      "tc_top_epoch_edges": begin
+        tc_top_epoch_edges test = new(env);
         return test;
       end
       default: return null;
