@@ -31,6 +31,7 @@ package dmp_corner_tests_pkg;
   `include "corner_traffic_mac_errors.svh"
   `include "corner_host_cmd_timing.svh"
   `include "corner_host_table_order.svh"
+  `include "corner_host_reset.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
@@ -104,6 +105,10 @@ package dmp_corner_tests_pkg;
       end
       "corner_host_table_order": begin
         corner_host_table_order test = new(env, name);
+        return test;
+      end
+      "corner_host_reset": begin
+        corner_host_reset test = new(env, name);
         return test;
       end
       "corner_traffic_fields": begin
