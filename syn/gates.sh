@@ -7,20 +7,22 @@ root=$PWD
 top=${GATES_TOP:-dmp_top}
 out=build/gates/$top
 
-# Pick the reset bench, the test and the bench file list of the top
+# Pick the test and the bench top of the top
 case $top in
   dmp_top)
-    reset_bench=tb_gates_reset
     test=top_smoke
     bench_top=tb_top
     ;;
   dmp_hsr_top)
-    reset_bench=tb_gates_hsr_reset
     test=hsr_top_smoke
     bench_top=tb_hsr_top
     ;;
+  dmp_tc_top)
+    test=tc_top_smoke
+    bench_top=tb_tc_top
+    ;;
   *)
-    echo "gates: GATES_TOP must be dmp_top or dmp_hsr_top"
+    echo "gates: GATES_TOP must be dmp_top, dmp_hsr_top or dmp_tc_top"
     exit 1
     ;;
 esac
@@ -72,8 +74,9 @@ failed=0
 # Reset from unknown state in Icarus with the PDK cell models
 echo "gates: reset from X, icarus, log in $out/reset.log"
 reset_ok=0
-if iverilog -g2012 -gno-specify -o "$out/reset.vvp" -s $reset_bench \
-    dv/gates/$reset_bench.v dv/gates/dmp_sram_models.v "$netlist" \
+if iverilog -g2012 -gno-specify -o "$out/reset.vvp" -s tb_gates_reset \
+    -I dv/gates -DGATES_TOP_FILE=\"${top}_reset.vh\" \
+    dv/gates/tb_gates_reset.v dv/gates/dmp_sram_models.v "$netlist" \
     "$cells/verilog/sg13g2_stdcell.v" "$cells/verilog/sg13g2_udp.v" > "$out/reset_build.log" 2>&1; then
   # Icarus cannot model the ifnone paths of three cells, which -gno-specify drops anyway
   grep -v "sorry: ifnone with an edge-sensitive path" "$out/reset_build.log" || true
@@ -112,7 +115,7 @@ if yosys -q -l "$out/cells.log" -p "read_liberty -ignore_miss_func $cells/lib/sg
     if timeout 5400 verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
         -j 2 -Mdir "$out/bench" -f dv/gates/${test%_smoke}_gates.f > "$out/${test}_build.log" 2>&1; then
       set +e
-      timeout 3600 "$out/bench/V$bench_top" +TEST=$test +verilator+seed+1 +verilator+rand+reset+2 2>&1 |
+      DMP_BUILD=$out timeout 3600 "$out/bench/V$bench_top" +TEST=$test +verilator+seed+1 +verilator+rand+reset+2 2>&1 |
         tee "$out/$test.log" | grep --line-buffered -E "^\[[0-9]+\]|TEST"
       status=${PIPESTATUS[0]}
       set -e

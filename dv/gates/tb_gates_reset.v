@@ -7,18 +7,11 @@ module tb_gates_reset;
   localparam real HALF_PERIOD = 6.25;
   localparam integer RESET_CYCLES = 6;
   localparam integer SYNC_CYCLES = 2;
-  localparam integer INIT_CYCLES = 1024;
+  localparam integer WAIT_LIMIT = 4;
   localparam integer TAIL_CYCLES = 40;
-  localparam [31:0] ID_VALUE = 32'h444D5001;
 
   reg            clk = 1'b0;
   reg            rst_n = 1'b0;
-  reg  [   63:0] tod_ns = 64'd0;
-  reg  [    7:0] tap_tvalid = 8'd0;
-  reg  [  127:0] tap_tdata = 128'd0;
-  reg  [   15:0] tap_tkeep = 16'd0;
-  reg  [    7:0] tap_tlast = 8'd0;
-  reg  [    7:0] tap_tuser = 8'd0;
   reg            psel = 1'b0;
   reg            penable = 1'b0;
   reg            pwrite = 1'b0;
@@ -27,12 +20,6 @@ module tb_gates_reset;
   reg  [    3:0] pstrb = 4'd0;
   reg  [    2:0] pprot = 3'd0;
 
-  wire [    7:0] verdict_valid;
-  wire [   15:0] verdict_action;
-  wire [   39:0] verdict_reason;
-  wire [    7:0] verdict_hit;
-  wire [   79:0] verdict_sub_id;
-  wire [  511:0] verdict_timestamp;
   wire           ready;
   wire [   31:0] prdata;
   wire           pready;
@@ -45,39 +32,13 @@ module tb_gates_reset;
   integer        errors = 0;
   integer        ready_rise = -1;
 
-  // Expectation for the access cycle of a read
+  // Expectation for the access cycles of a read
   reg            read_access = 1'b0;
   reg  [   31:0] read_expected = 32'd0;
   reg            error_expected = 1'b0;
-
-  dmp_top dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .tod_ns           (tod_ns),
-      .tap_tvalid       (tap_tvalid),
-      .tap_tdata        (tap_tdata),
-      .tap_tkeep        (tap_tkeep),
-      .tap_tlast        (tap_tlast),
-      .tap_tuser        (tap_tuser),
-      .verdict_valid    (verdict_valid),
-      .verdict_action   (verdict_action),
-      .verdict_reason   (verdict_reason),
-      .verdict_hit      (verdict_hit),
-      .verdict_sub_id   (verdict_sub_id),
-      .verdict_timestamp(verdict_timestamp),
-      .ready            (ready),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .paddr            (paddr),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .pprot            (pprot),
-      .prdata           (prdata),
-      .pready           (pready),
-      .pslverr          (pslverr),
-      .irq              (irq)
-  );
+  reg            read_done = 1'b0;
+  reg  [   31:0] read_value = 32'd0;
+  reg            read_error = 1'b0;
 
   // Compare one output with its expected value, four-state
   task expect_value(input [8*24-1:0] name, input [511:0] actual, input [511:0] expected);
@@ -90,6 +51,20 @@ module tb_gates_reset;
     end
   endtask
 
+  // Require every bit of an output to be 0 or 1
+  task expect_known(input [8*24-1:0] name, input [511:0] actual);
+    begin
+      checks = checks + 1;
+      if (^actual === 1'bx) begin
+        errors = errors + 1;
+        if (errors <= 20) $display("[%0d] ERROR %0s is %0h, expected a known value", cycle, name, actual);
+      end
+    end
+  endtask
+
+  // Instance, own outputs and register reads of the top
+  `include `GATES_TOP_FILE
+
   // Check the outputs as sampled by the coming edge
   task check_cycle;
     reg out_of_reset;
@@ -97,18 +72,22 @@ module tb_gates_reset;
       out_of_reset = release_cycle >= 0 && cycle >= release_cycle + SYNC_CYCLES;
 
       // Controls held low in reset, then known in every cycle
-      expect_value("verdict_valid", verdict_valid, 0);
       expect_value("irq", irq, 0);
       expect_value("pready", pready, out_of_reset && psel && penable);
       expect_value("ready", ready, ready_rise >= 0 && cycle >= ready_rise);
       if (out_of_reset) begin
         expect_value("pslverr", pslverr, read_access && error_expected);
-        expect_value("prdata", prdata, read_access ? read_expected : 0);
-        expect_value("verdict_action", verdict_action, 0);
-        expect_value("verdict_reason", verdict_reason, 0);
-        expect_value("verdict_hit", verdict_hit, 0);
-        expect_value("verdict_sub_id", verdict_sub_id, 0);
-        expect_value("verdict_timestamp", verdict_timestamp, 0);
+        if (read_access) expect_value("prdata", prdata, read_expected);
+        else if (PRDATA_IDLE_ZERO) expect_value("prdata", prdata, 0);
+        else expect_known("prdata", prdata);
+      end
+      check_top(out_of_reset);
+
+      // Note the end of an access phase
+      if (psel && penable && pready === 1'b1) begin
+        read_done  = 1'b1;
+        read_value = prdata;
+        read_error = pslverr;
       end
     end
   endtask
@@ -122,12 +101,13 @@ module tb_gates_reset;
       #(HALF_PERIOD);
       clk = 1'b0;
       cycle = cycle + 1;
-      tod_ns = 64'd1000 + cycle * 25 / 2;
+      drive_top;
     end
   endtask
 
   // Read one register and expect its value or an error response
   task apb_read(input [11:0] address, input [31:0] expected, input error);
+    integer waits;
     begin
       psel  = 1'b1;
       paddr = address;
@@ -136,8 +116,25 @@ module tb_gates_reset;
       read_access    = 1'b1;
       read_expected  = expected;
       error_expected = error;
+      read_done      = 1'b0;
+      waits          = 0;
       step;
-      $display("[%0d] read 0x%03h: 0x%08h%0s", cycle - 1, address, prdata, pslverr ? " pslverr" : "");
+
+      // Hold the access phase while pready is low
+      while (!read_done && waits < WAIT_LIMIT) begin
+        waits = waits + 1;
+        step;
+      end
+      if (read_done && read_error) begin
+        $display("[%0d] read 0x%03h: 0x%08h with pslverr", cycle - 1, address, read_value);
+      end else if (read_done && waits > 0) begin
+        $display("[%0d] read 0x%03h: 0x%08h after %0d wait cycles", cycle - 1, address, read_value, waits);
+      end else if (read_done) begin
+        $display("[%0d] read 0x%03h: 0x%08h", cycle - 1, address, read_value);
+      end else begin
+        errors = errors + 1;
+        $display("[%0d] ERROR read 0x%03h got no pready in %0d cycles", cycle - 1, address, WAIT_LIMIT + 1);
+      end
       psel        = 1'b0;
       penable     = 1'b0;
       read_access = 1'b0;
@@ -146,35 +143,19 @@ module tb_gates_reset;
 
   initial begin
     $display("[0] rst_n low from time 0, every flop and SRAM word unknown");
+    drive_top;
     repeat (RESET_CYCLES) step;
 
-    // Release reset, then read ID in the first cycle out of reset
+    // Release reset and start reading ID at once, so the read waits for the synchronizer
     rst_n = 1'b1;
     release_cycle = cycle;
     ready_rise = release_cycle + SYNC_CYCLES + INIT_CYCLES;
     $display("[%0d] rst_n released, ready expected in cycle %0d", cycle, ready_rise);
-    psel  = 1'b1;
-    paddr = 12'h000;
-    step;
-    penable        = 1'b1;
-    read_access    = 1'b1;
-    read_expected  = ID_VALUE;
-    error_expected = 1'b0;
-    step;
-    $display("[%0d] first access read ID 0x%08h", cycle - 1, prdata);
-    psel        = 1'b0;
-    penable     = 1'b0;
-    read_access = 1'b0;
+    apb_read(12'h000, ID_VALUE, 1'b0);
 
-    // Read registers during initialization
-    apb_read(12'h008, 32'h0, 1'b0);
-    apb_read(12'h00C, 32'h0, 1'b0);
-    apb_read(12'h014, 32'h1, 1'b0);
-    apb_read(12'h018, 32'h000F4240, 1'b0);
-    apb_read(12'h020, 32'h55400000, 1'b0);
-    apb_read(12'h024, 32'h5, 1'b0);
-    apb_read(12'h01C, 32'h0, 1'b1);
-    $display("[%0d] registers read during initialization", cycle);
+    // Read the reset values
+    read_reset_values;
+    $display("[%0d] reset values read", cycle);
 
     // Wait for ready with the bus idle
     while (cycle < ready_rise + 2) step;
@@ -182,8 +163,7 @@ module tb_gates_reset;
 
     // Read again after ready
     apb_read(12'h000, ID_VALUE, 1'b0);
-    apb_read(12'h008, 32'h1, 1'b0);
-    apb_read(12'h100, 32'h0, 1'b0);
+    read_after_ready;
     repeat (TAIL_CYCLES) step;
 
     $display("%0d checks, %0d errors over %0d cycles", checks, errors, cycle);
