@@ -23,7 +23,10 @@ module dmp_tc_corrector_checker
     input logic                [KEEP_W-1:0] out_tkeep,
     input logic                             out_tlast,
     input logic                             out_tuser,
+    input logic                             line_corrector_first_taken,
     input logic                             line_corrector_last_taken,
+    input logic                             corrector_line_correct_q,
+    input logic                             record_pending_q,
     input logic                             corrector_queue_valid,
     input dmp_tc_port_events_t              corrector_regs_events
 );
@@ -31,6 +34,11 @@ module dmp_tc_corrector_checker
   localparam int unsigned SHADOW_DEPTH = LINE_BEATS + 1;
   localparam int unsigned INDEX_W = $clog2(SHADOW_DEPTH);
   localparam int unsigned COUNT_W = $clog2(SHADOW_DEPTH + 1);
+
+  // The correction stage reads the first-beat context in cycles a + 1 to a + CONTEXT_READS,
+  // the last read being the residence limit, one step after the offset sum
+  localparam int unsigned CONTEXT_READS = TX_OFFSET_DELAY + 4;
+  localparam int unsigned READS_W = $clog2(CONTEXT_READS + 1);
 
   typedef struct packed {
     logic [DATA_W-1:0] data;
@@ -49,6 +57,13 @@ module dmp_tc_corrector_checker
   logic                       out_real_take;
   shadow_t                    shadow_head;
   logic    [             2:0] outcome_count;
+
+  // First-beat context of the frame in the correction stage
+  logic                       context_write;
+  logic    [     COUNT_W-1:0] starts_waiting_q;
+  logic    [     READS_W-1:0] reads_left_q;
+  logic                       context_overwritten_q;
+  logic                       result_used;
 
   assign out_real_take = out_tvalid && out_tready && !abort_pending_q;
   assign shadow_head   = shadow_q[shadow_read_q];
@@ -78,6 +93,28 @@ module dmp_tc_corrector_checker
         shadow_read_q <= shadow_read_q == INDEX_W'(SHADOW_DEPTH - 1) ? '0 : shadow_read_q + 1'b1;
       end
       held_q <= held_q + COUNT_W'(beat_keep) - COUNT_W'(out_real_take);
+    end
+  end
+
+  // Follow the context from its capture to the last read
+  assign context_write = beat_keep && in_start;
+  assign result_used   = line_corrector_last_taken && (corrector_line_correct_q || record_pending_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starts_waiting_q      <= '0;
+      reads_left_q          <= '0;
+      context_overwritten_q <= 1'b0;
+    end else begin
+      starts_waiting_q <= starts_waiting_q + COUNT_W'(context_write) -
+          COUNT_W'(line_corrector_first_taken);
+      if (line_corrector_first_taken) begin
+        reads_left_q          <= READS_W'(CONTEXT_READS);
+        context_overwritten_q <= starts_waiting_q > COUNT_W'(1) || context_write;
+      end else begin
+        if (reads_left_q != '0) reads_left_q <= reads_left_q - 1'b1;
+        if (context_write && reads_left_q > READS_W'(1)) context_overwritten_q <= 1'b1;
+      end
     end
   end
 
@@ -148,6 +185,18 @@ module dmp_tc_corrector_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !drop_last |=> !corrector_regs_events.reset_drop);
 
+  // A correction or record that is used was computed from its own frame's context. Nothing
+  // else protects it, because the context has no copy per frame.
+  context_kept_until_last_read :
+  assert property (@(posedge clk) disable iff (!rst_n) result_used |-> !context_overwritten_q);
+
+  context_reads_done_before_use :
+  assert property (@(posedge clk) disable iff (!rst_n) result_used |-> reads_left_q == '0);
+
+  first_taken_after_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_corrector_first_taken |-> starts_waiting_q != '0);
+
   record_after_tlast :
   assert property (@(posedge clk) disable iff (!rst_n) corrector_queue_valid |-> $past(
       line_corrector_last_taken
@@ -176,7 +225,10 @@ bind dmp_tc_corrector dmp_tc_corrector_checker #(
     .out_tkeep                (out_tkeep),
     .out_tlast                (out_tlast),
     .out_tuser                (out_tuser),
+    .line_corrector_first_taken(line_corrector_first_taken),
     .line_corrector_last_taken(line_corrector_last_taken),
+    .corrector_line_correct_q(corrector_line_correct_q),
+    .record_pending_q(record_pending_q),
     .corrector_queue_valid    (corrector_queue_valid),
     .corrector_regs_events    (corrector_regs_events)
 );

@@ -549,6 +549,66 @@ task automatic test_random();
       result_count[RESULT_SATURATED], damaged_count, records_checked);
 endtask
 
+// Short frames right before and after frames whose correction or record is used
+task automatic test_runt_next();
+  dmp_tc_unit_frame frame;
+  dmp_tc_frame      message;
+  dmp_tc_walk_t     walk;
+  int               first_stalls  [3] = '{0, 12, 0};
+  int               ready_percents[3] = '{100, 100, 60};
+  int               used_frames;
+  used_frames = 0;
+  for (int fcs = 1; fcs >= 0; fcs--) begin
+    wait_idle();
+    regs_units_config.fcs_present = fcs[0];
+    message = ptp_message(MSG_SYNC, 1'b0, 1'b0);
+    walk = walk_frame(message.octets());
+    for (int round = 0; round < 3; round++) begin
+      wait_idle();
+      stall_first_cycles = first_stalls[round];
+      mac_ready_percent  = ready_percents[round];
+      $display("cycle %0d: FCS_PRESENT %0d, first-beat stall %0d, MAC ready %0d percent", cycle,
+               fcs, first_stalls[round], ready_percents[round]);
+
+      // Cut frames from one octet to past the correctionField, each with no gap on either side
+      for (int length = 1; length <= walk.correction_offset + 12; length++) begin
+        message = ptp_message(EVENT_TYPES[length%4], 1'b0, 1'b0);
+        message.truncate = length;
+        send(unit_frame(message.octets(), switch_sideband(length % NUM_PORTS, 7_000), $sformatf(
+                        "cut at %0d fcs %0d round %0d", length, fcs, round)));
+
+        message = padded_message(MSG_SYNC, 1'b0, 1'b0, length[0]);
+        send(unit_frame(message.octets(), switch_sideband((length + 1) % NUM_PORTS, 7_000),
+                        $sformatf("corrected after cut %0d", length)));
+
+        message = ptp_message(MSG_SYNC, 1'b0, 1'b0);
+        message.truncate = length;
+        send(unit_frame(message.octets(), host_sideband(1'b1, 1'b1, 2_000), $sformatf(
+                        "host cut at %0d", length)));
+
+        message = ptp_message(EVENT_TYPES[(length+1)%4], 1'b0, 1'b0);
+        message.truncate = length;
+        send(unit_frame(message.octets(), switch_sideband(length % NUM_PORTS, 7_000), $sformatf(
+                        "second cut at %0d", length)));
+
+        message = padded_message(MSG_DELAY_REQ, 1'b0, 1'b0, length[1]);
+        send(unit_frame(message.octets(), host_sideband(1'b1, 1'b1, 3_000), $sformatf(
+                        "recorded after cut %0d", length)));
+        used_frames += 2;
+        while (send_q.size() > 4) @(posedge clk);
+      end
+    end
+  end
+  wait_idle();
+  check(result_count[RESULT_CORRECTED] >= used_frames, $sformatf(
+        "%0d frames corrected, expected %0d or more", result_count[RESULT_CORRECTED], used_frames));
+  check(records_checked >= used_frames / 2, $sformatf(
+        "%0d records, expected %0d or more", records_checked, used_frames / 2));
+  $display("MEASURE runt_next_frames=%0d corrected=%0d unchanged=%0d saturated=%0d records=%0d",
+           frames_checked, result_count[RESULT_CORRECTED], result_count[RESULT_UNCHANGED],
+           result_count[RESULT_SATURATED], records_checked);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "tc_corrector_latency": test_latency();
@@ -562,6 +622,7 @@ task automatic run_test(string name);
     "tc_corrector_config": test_config();
     "tc_corrector_reset": test_reset();
     "tc_corrector_random": test_random();
+    "tc_corrector_runt_next": test_runt_next();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
