@@ -227,6 +227,7 @@ package dmp_tc_top_tests_pkg;
   `include "tc_top_step_bounds.svh"
   `include "tc_top_register_errors.svh"
   `include "tc_top_epoch_edges.svh"
+  `include "tc_top_correction_limits.svh"
 
   function automatic dmp_tc_top_test create_test(string name, dmp_tc_env env);
     case (name)
@@ -324,6 +325,10 @@ package dmp_tc_top_tests_pkg;
       end
       "tc_top_epoch_edges": begin
         tc_top_epoch_edges test = new(env);
+        return test;
+      end
+      "tc_top_correction_limits": begin
+        tc_top_correction_limits test = new(env);
         return test;
       end
       default: return null;
