@@ -28,6 +28,10 @@ package dmp_hsr_corner_tests_pkg;
   `include "hsr_corner_duplicate_target.svh"
   `include "hsr_corner_model_cases.svh"
   `include "hsr_corner_header_rules.svh"
+  `include "hsr_corner_sweep_adjacent.svh"
+  `include "hsr_corner_config_edge.svh"
+  `include "hsr_corner_irq_clear.svh"
+  `include "hsr_corner_da_class.svh"
 
   function automatic dmp_hsr_corner_test create_corner_test(string name, dmp_hsr_env env);
     case (name)
@@ -93,6 +97,22 @@ package dmp_hsr_corner_tests_pkg;
       end
       "hsr_corner_header_rules": begin
         hsr_corner_header_rules test = new(env, name);
+        return test;
+      end
+      "hsr_corner_sweep_adjacent": begin
+        hsr_corner_sweep_adjacent test = new(env, name);
+        return test;
+      end
+      "hsr_corner_config_edge": begin
+        hsr_corner_config_edge test = new(env, name);
+        return test;
+      end
+      "hsr_corner_irq_clear": begin
+        hsr_corner_irq_clear test = new(env, name);
+        return test;
+      end
+      "hsr_corner_da_class": begin
+        hsr_corner_da_class test = new(env, name);
         return test;
       end
       default: return null;
