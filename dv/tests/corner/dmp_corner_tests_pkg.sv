@@ -29,9 +29,11 @@ package dmp_corner_tests_pkg;
   `include "corner_traffic_fields.svh"
   `include "corner_traffic_long_frames.svh"
   `include "corner_traffic_mac_errors.svh"
+  `include "corner_traffic_slot_chain.svh"
   `include "corner_host_cmd_timing.svh"
   `include "corner_host_table_order.svh"
   `include "corner_host_reset.svh"
+  `include "corner_host_queue_timing.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
@@ -111,6 +113,10 @@ package dmp_corner_tests_pkg;
         corner_host_reset test = new(env, name);
         return test;
       end
+      "corner_host_queue_timing": begin
+        corner_host_queue_timing test = new(env, name);
+        return test;
+      end
       "corner_traffic_fields": begin
         corner_traffic_fields test = new(env, name);
         return test;
@@ -121,6 +127,10 @@ package dmp_corner_tests_pkg;
       end
       "corner_traffic_mac_errors": begin
         corner_traffic_mac_errors test = new(env, name);
+        return test;
+      end
+      "corner_traffic_slot_chain": begin
+        corner_traffic_slot_chain test = new(env, name);
         return test;
       end
       default: return null;
