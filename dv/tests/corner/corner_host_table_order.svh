@@ -6,7 +6,7 @@ class corner_host_table_order extends dmp_corner_test;
   localparam int SUB_A = 930;
   localparam int SUB_B = 931;
   localparam int NO_SUB = -1;
-  localparam int COMMAND_SPACING = 6 * SLOT_PERIOD;
+  localparam int COMMAND_SPACING = 10 * SLOT_PERIOD;
 
   typedef struct {
     int port;
@@ -23,6 +23,7 @@ class corner_host_table_order extends dmp_corner_test;
   int sub_at[longint];
   window_frame_t window[$];
   longint switches[$];
+  int lookups;
   int switch_subs[$];
 
   function new(dmp_env env, string name);
@@ -134,8 +135,8 @@ class corner_host_table_order extends dmp_corner_test;
         wrong++;
       end
     end
-    note($sformatf("%s: %0d frames around %0d commands, %0d wrong", text, window.size(),
-                   switches.size(), wrong));
+    note($sformatf("%s: %0d frames around %0d commands, %0d wrong, %0d lookups so far", text,
+                   window.size(), switches.size(), wrong, lookups));
     window.delete();
   endtask
 
@@ -151,6 +152,41 @@ class corner_host_table_order extends dmp_corner_test;
     if (place.in_stash) env.host.shadow_stash[place.index] = '{valid, 1'b1, key, 10'(sub)};
     else env.host.shadow_way[place.way][place.bucket][place.slot] = '{valid, 1'b1, key, 10'(sub)};
     env.host.release_command();
+    lookup_check();
+  endtask
+
+  // LOOKUP of the key with the location noise of the last write still staged
+  task lookup_check();
+    location_t place;
+    bit hit;
+    entry_t entry;
+    bit [31:0] expected[6];
+    bit [11:0] offsets[6] = '{REG_RESULT_KEY_DA_LO, REG_RESULT_KEY_DA_HI, REG_RESULT_KEY_VID_APPID,
+                              REG_RESULT_ENTRY, REG_RESULT_LOCATION, REG_RESULT_HASH};
+    bit [31:0] data;
+    hit = env.host.find_key(key, place);
+    expected = '{default: 0};
+    if (hit) begin
+      entry = env.host.shadow_at(place);
+      expected[0] = key[59:28];
+      expected[1] = {16'h0, key[75:60]};
+      expected[2] = {4'h0, key[27:0]};
+      expected[3] = {1'b1, 21'h0, entry.sub_id};
+      if (place.in_stash) expected[4] = {1'b1, 2'b00, 1'b1, 5'h0, 3'(place.index), 20'h0};
+      else
+        expected[4] = {1'b1, 14'h0, 1'(place.slot), 3'h0, 1'(place.way), 3'h0, 9'(place.bucket)};
+    end
+    expected[5] = {7'h0, hash1(key), 7'h0, hash0(key)};
+    env.host.claim();
+    env.host.run_command(OP_LOOKUP);
+    foreach (offsets[i]) begin
+      env.host.read(offsets[i], data);
+      if (data != expected[i])
+        error($sformatf("LOOKUP: 0x%03h reads 0x%08h, expected 0x%08h", offsets[i], data,
+                        expected[i]));
+    end
+    env.host.release_command();
+    lookups++;
   endtask
 
   // A sequence of table writes, each in its own host slot, with frames all around
