@@ -34,6 +34,7 @@ package dmp_corner_tests_pkg;
   `include "corner_host_table_order.svh"
   `include "corner_host_reset.svh"
   `include "corner_host_queue_timing.svh"
+  `include "corner_host_age_limits.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
@@ -115,6 +116,10 @@ package dmp_corner_tests_pkg;
       end
       "corner_host_queue_timing": begin
         corner_host_queue_timing test = new(env, name);
+        return test;
+      end
+      "corner_host_age_limits": begin
+        corner_host_age_limits test = new(env, name);
         return test;
       end
       "corner_traffic_fields": begin
