@@ -105,6 +105,7 @@ package dmp_top_tests_pkg;
   `include "top_reset_mid_traffic.svh"
   `include "top_supervision_basic.svh"
   `include "top_host_reads.svh"
+  `include "top_traffic_line_rate_mix.svh"
 
   function automatic dmp_top_test create_test(string name, dmp_env env);
     case (name)
@@ -138,6 +139,10 @@ package dmp_top_tests_pkg;
       end
       "top_host_reads": begin
         top_host_reads test = new(env);
+        return test;
+      end
+      "top_traffic_line_rate_mix": begin
+        top_traffic_line_rate_mix test = new(env);
         return test;
       end
       default: return null;
