@@ -68,6 +68,25 @@ else
   fi
 fi
 echo "gates: netlist $netlist"
+
+# Count cells, flops, flops whose reset pin is tied high and SRAM macros
+read -r cell_count flops unreset macros < <(awk '
+  $1 ~ /^(sg13g2_|RM_IHPSG13)/ && /\($/ {
+    type = $1; count++
+    if (type ~ /^RM_IHPSG13/) macros++
+    if (type ~ /^sg13g2_s?df/) flops++
+    next
+  }
+  /^ *\);/ { type = ""; next }
+  type ~ /^sg13g2_tiehi/ && /\.L_HI\(/ { net = $0; sub(/.*\.L_HI\(/, "", net); sub(/\).*/, "", net); high[net] = 1 }
+  type ~ /^sg13g2_s?df/ && /\.RESET_B\(/ { net = $0; sub(/.*\.RESET_B\(/, "", net); sub(/\).*/, "", net); reset[net]++ }
+  END {
+    for (net in reset) if (net in high || net == "1'"'"'h1") unreset += reset[net]
+    print count + 0, flops + 0, unreset + 0, macros + 0
+  }' "$netlist")
+[ "${cell_count:-0}" -gt 0 ] && [ "${flops:-0}" -gt 0 ] || { echo "gates: no cells or flops found in the netlist"; exit 1; }
+echo "gates: $cell_count cells, $flops flops ($unreset without reset), $macros SRAM macros"
+
 passed=0
 failed=0
 
@@ -141,5 +160,6 @@ else
   failed=$((failed + 1))
 fi
 
+echo "gates: run time $((SECONDS / 60)) min $((SECONDS % 60)) s"
 echo "$passed passed, $failed failed"
 [ $failed = 0 ]
