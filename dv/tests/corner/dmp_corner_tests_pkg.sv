@@ -30,11 +30,13 @@ package dmp_corner_tests_pkg;
   `include "corner_traffic_long_frames.svh"
   `include "corner_traffic_mac_errors.svh"
   `include "corner_traffic_slot_chain.svh"
+  `include "corner_traffic_no_refresh.svh"
   `include "corner_host_cmd_timing.svh"
   `include "corner_host_table_order.svh"
   `include "corner_host_reset.svh"
   `include "corner_host_queue_timing.svh"
   `include "corner_host_age_limits.svh"
+  `include "corner_host_random_apb.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
@@ -122,6 +124,10 @@ package dmp_corner_tests_pkg;
         corner_host_age_limits test = new(env, name);
         return test;
       end
+      "corner_host_random_apb": begin
+        corner_host_random_apb test = new(env, name);
+        return test;
+      end
       "corner_traffic_fields": begin
         corner_traffic_fields test = new(env, name);
         return test;
@@ -136,6 +142,10 @@ package dmp_corner_tests_pkg;
       end
       "corner_traffic_slot_chain": begin
         corner_traffic_slot_chain test = new(env, name);
+        return test;
+      end
+      "corner_traffic_no_refresh": begin
+        corner_traffic_no_refresh test = new(env, name);
         return test;
       end
       default: return null;
