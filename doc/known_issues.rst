@@ -92,6 +92,17 @@ Weaknesses
 * The parser's content properties (field values) do not close by induction
   and are not part of ``make formal``. Its timing properties are proved
   without a bound outside the make target only.
+* The reference model counts a record in its queue level in the cycle the
+  record is raised, so it applies a ``QUEUE_POP`` to a record that the block
+  may not show for up to 5 more cycles. The specification does not say
+  whether such a pop is ignored. Every test pops only a record it has read
+  at the head, so no test reaches that case.
+* The rules for a counter clear and an increment in one cycle, and for a
+  write-one-to-clear and a new event in one cycle, are checked at the ports
+  for ``CMD_DONE`` only. Its event cycle follows from ``BUSY``, while the
+  specification bounds the increment and set cycles of the counters,
+  ``TAP_OVERRUN`` and ``QUEUE_OVERFLOW`` only by a window.
+* No test wraps a 32-bit counter, which would take about 4 billion verdicts.
 
 HSR/PRP engine
 --------------
