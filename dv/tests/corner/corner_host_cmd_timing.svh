@@ -6,9 +6,17 @@ class corner_host_cmd_timing extends dmp_corner_test;
   localparam bit [31:0] CONFREV_A = 32'hA5A5_0900;
   localparam bit [31:0] CONFREV_B = 32'h5A5A_0901;
   localparam int PROBES = CMD_MAX_CYCLES + 3;
+  localparam int SUB_ARMED = 905;
+  localparam int SUB_IDLE = 906;
+  localparam int SUB_SPARE = 907;
+  localparam bit [31:0] ARMED_ST_NUM = 32'd7;
 
   // irq as sampled in every cycle
   bit irq_at[longint];
+  key_t key_a;
+  key_t key_b;
+  key_t key_spare;
+  int opcode_cycles[10][$];
   bit next_is_b;
   bit [31:0] result_now;
 
@@ -199,6 +207,122 @@ class corner_host_cmd_timing extends dmp_corner_test;
     env.host.write(REG_INT_STATUS, 32'h08);
   endtask
 
+
+  // Stage one of two variants of a command whose results differ
+  task stage_variant(int opcode, bit variant);
+    key_t key = variant ? key_b : key_a;
+    case (opcode)
+      OP_ENTRY_READ:
+      env.host.write(REG_CMD_LOCATION, variant ? {15'h0, 1'b1, 3'h0, 1'b1, 3'h0, 9'd20} :
+                                                 {23'h0, 9'd10});
+      OP_STASH_READ: env.host.write(REG_CMD_LOCATION, variant ? 32'h0060_0000 : 32'h0050_0000);
+      OP_LOOKUP: env.host.stage_key(key);
+      OP_CONFIG_READ: env.host.write(REG_CMD_SUB_ID, variant ? SUB_B : SUB_A);
+      OP_STATE_READ: env.host.write(REG_CMD_SUB_ID, variant ? SUB_IDLE : SUB_ARMED);
+      OP_ENTRY_WRITE, OP_STASH_WRITE: begin
+        env.host.write(REG_CMD_LOCATION, {9'h0, 3'd7, 11'h0, 9'd300});
+        env.host.stage_key(key_spare);
+        env.host.write(REG_CMD_ENTRY, 32'h0);
+      end
+      default: env.host.write(REG_CMD_SUB_ID, SUB_SPARE);
+    endcase
+  endtask
+
+  // The register each read command changes between its two variants, and its new value
+  function bit [11:0] result_offset(int opcode);
+    case (opcode)
+      OP_ENTRY_READ, OP_STASH_READ: return REG_RESULT_KEY_DA_LO;
+      OP_LOOKUP: return REG_RESULT_HASH;
+      OP_CONFIG_READ: return REG_RESULT_CONFREV;
+      OP_STATE_READ: return REG_RESULT_STNUM;
+      default: return 12'h0;
+    endcase
+  endfunction
+
+  function bit [31:0] result_of(int opcode, bit variant);
+    key_t key = variant ? key_b : key_a;
+    case (opcode)
+      OP_ENTRY_READ, OP_STASH_READ: return key[59:28];
+      OP_LOOKUP: return {7'h0, hash1(key), 7'h0, hash0(key)};
+      OP_CONFIG_READ: return variant ? CONFREV_B : CONFREV_A;
+      OP_STATE_READ: return variant ? 32'h0 : ARMED_ST_NUM;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  task start_op(int opcode, int phase, bit variant, bit clear_done, output longint a);
+    bit slverr;
+    env.wait_cycles(PROBES + 4);
+    if (clear_done) env.host.write(REG_INT_STATUS, 32'h08);
+    stage_variant(opcode, variant);
+    a = vif.cycle + 3;
+    while (slot_of(a) != phase) a++;
+    write_access_at(a, REG_CMD, opcode, slverr);
+    if (slverr) error($sformatf("opcode %0d written at %0d refused", opcode, a));
+  endtask
+
+  // BUSY, results and CMD_DONE of every opcode at one slot phase
+  task opcode_edge(int opcode, int phase);
+    longint a;
+    longint done_offset = -1;
+    bit busy[PROBES + 1];
+    bit [31:0] data;
+    bit slverr;
+    bit variant = 1'b0;
+    string text = $sformatf("opcode %0d at phase %0d", opcode, phase);
+    for (int d = 1; d <= PROBES; d++) begin
+      start_op(opcode, phase, variant, 1'b0, a);
+      variant = !variant;
+      read_setup_at(a + d, REG_CMD_STATUS, data, slverr);
+      busy[d] = data[0];
+      if (busy[d]) done_offset = d;
+    end
+    for (int d = 1; d <= PROBES; d++)
+      if (busy[d] != (d <= done_offset))
+        error($sformatf("%s: BUSY %0d %0d cycles after the write, last busy cycle %0d", text,
+                        busy[d], d, done_offset));
+    if (done_offset < 1 || done_offset > CMD_MAX_CYCLES || a + done_offset < s5_of(a))
+      error($sformatf("%s: last busy cycle %0d after the write, S5 %0d", text, done_offset,
+                      s5_of(a) - a));
+    opcode_cycles[opcode].push_back(int'(done_offset));
+
+    // Old results in the cycle before completion, new ones in the cycle after it
+    if (result_offset(opcode) != 0) begin
+      for (int k = -1; k <= 1; k += 2) begin
+        start_op(opcode, phase, variant, 1'b0, a);
+        read_setup_at(a + done_offset + k, result_offset(opcode), data, slverr);
+        if (data != result_of(opcode, k < 0 ? !variant : variant))
+          error($sformatf("%s: 0x%03h reads 0x%08h %0d cycles after the write, completion at %0d",
+                          text, result_offset(opcode), data, done_offset + k, done_offset));
+        variant = !variant;
+      end
+    end
+    for (int k = -1; k <= 1; k += 2) begin
+      start_op(opcode, phase, variant, 1'b1, a);
+      variant = !variant;
+      read_setup_at(a + done_offset + k, REG_INT_STATUS, data, slverr);
+      if (data[INT_CMD_DONE] != (k > 0))
+        error($sformatf("%s: CMD_DONE %0d %0d cycles after the write, completion at %0d", text,
+                        data[INT_CMD_DONE], done_offset + k, done_offset));
+    end
+  endtask
+
+  // Entries, a stash pair and an armed state for the read commands
+  task prepare_opcodes();
+    dmp_ied_frame stream = make_stream(190);
+    key_a = make_key(48'h010C_CD01_0A0A, 12'd0, 16'h0A0A);
+    key_b = make_key(48'h010C_CD01_0B0B, 12'd11, 16'h0B0B);
+    key_spare = make_key(48'h010C_CD01_0C0C, 12'd0, 16'h0C0C);
+    config_write(SUB_IDLE, 32'd1, 1'b0, 1'b1, 1'b1);
+    env.host.entry_write(env.host.way_place(0, 10, 0), key_a, 1'b0, 11);
+    env.host.entry_write(env.host.way_place(1, 20, 1), key_b, 1'b0, 22);
+    env.host.entry_write(env.host.stash_place(5), key_a, 1'b0, 55);
+    env.host.entry_write(env.host.stash_place(6), key_b, 1'b0, 66);
+    subscribe(stream, SUB_ARMED, 32'd1);
+    expect_verdict(4, counters(stream, ARMED_ST_NUM, 32'd1, 32'd60000).serialize(), REASON_INITIAL,
+                   "frame for the STATE_READ variant");
+  endtask
+
   task body();
     longint done_offset;
     longint a;
@@ -222,6 +346,14 @@ class corner_host_cmd_timing extends dmp_corner_test;
       clear_race(phase, done_offset);
       irq_edges(phase, done_offset);
       note($sformatf("phase %0d checked", phase));
+    end
+    env.host.release_command();
+    prepare_opcodes();
+    env.host.claim();
+    for (int opcode = 1; opcode <= 9; opcode++) begin
+      for (int phase = 0; phase < SLOT_PERIOD; phase++) opcode_edge(opcode, phase);
+      note($sformatf("opcode %0d: last busy cycle %0d to %0d after the write over the phases",
+                     opcode, opcode_cycles[opcode].min()[0], opcode_cycles[opcode].max()[0]));
     end
     env.host.release_command();
   endtask
