@@ -180,6 +180,36 @@ class hsr_corner_da_class extends dmp_hsr_corner_test;
     progress("LanIds other than A and B counted as wrong");
   endtask
 
+  // In PRP an HSR tag from I is only payload, and a MAC error takes no SeqNr
+  task interlink_in_prp();
+    bit [15:0] first;
+    dmp_hsr_tap_job jobs[3];
+    bit [15:0] expected[3];
+    env.configure(1'b1);
+    read_seq_counter(first);
+    jobs[0] = env.send(PORT_I, hsr(node(190), 16'h1234, 70));
+    jobs[1] = env.send(PORT_I, interlink(node(191), 80), 0, 1'b1);
+    jobs[2] = env.send(PORT_I, interlink(node(192), 90));
+    expected = '{first, 16'h0, first + 16'h1};
+    env.wait_verdicts();
+    foreach (jobs[i]) begin
+      corner_end_seen_t seen;
+      string what = $sformatf("frame %0d from I in PRP", i);
+      bit good = i != 1;
+      hand_checks++;
+      if (!end_of(PORT_I, jobs[i], seen)) hand_fail({what, ": no end verdict"});
+      else if (seen.dest != (good ? 3'b011 : 3'b000) ||
+               seen.edit != (good ? EDIT_ADD : EDIT_NONE) ||
+               seen.reason != (good ? REASON_ACCEPT : REASON_MAC_ERROR) ||
+               (good && seen.seq != expected[i]))
+        hand_fail($sformatf("%s: dest %03b edit %0d %s seq %04h, expected dest %03b edit %0d %s seq %04h",
+                            what, seen.dest, seen.edit, seen.reason.name(), seen.seq,
+                            good ? 3'b011 : 3'b000, good ? 2 : 0,
+                            good ? "ACCEPT" : "MAC_ERROR", expected[i]));
+    end
+    progress("HSR-tagged and errored frames from I in PRP checked");
+  endtask
+
   task body();
     next_seq = 16'h3000;
     walk_da(1'b0);
@@ -188,6 +218,7 @@ class hsr_corner_da_class extends dmp_hsr_corner_test;
     trailer_limits(1'b0);
     trailer_limits(1'b1);
     lan_ids();
+    interlink_in_prp();
     env.read_counters();
   endtask
 endclass
