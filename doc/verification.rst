@@ -284,6 +284,14 @@ Test plan
        counters of the lapsed frame, and sweeper visits with now exactly 1 and
        2 units past the deadline
      - None
+   * - ``top_traffic_line_rate_mix``
+     - 40 rounds of one subscription on all eight ports with one tlast cycle,
+       then 3,200 frames back to back on every port with sizes from 1 octet to
+       jumbo, every kind of frame, runts at the tap-rule limit or one to eight
+       cycles inside it, ``tod_ns`` off the nominal rate by up to 20 ps a cycle,
+       new random actions every 400 frames, TALs of 0 to 3 ms, and the verdict
+       and overrun counters of every port. Two seeds
+     - Tap occupancy
 
 Results
 -------

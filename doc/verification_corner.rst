@@ -262,6 +262,45 @@ Test plan
        COUNT_CLEAR, and pops of a queue with one record and of an empty
        queue
      - None
+   * - ``corner_traffic_fields``
+     - Integers of 1 to 5 octets whose first octet is 0x80 or more or a
+       leading zero, read back as state and deadlines, booleans of 0x01, 0x02,
+       0x80 and 0xFE, PCP 7 and DEI set, a priority tag matching an untagged
+       key, VID 0xFFF, two stacked tags, 0x88A8 and other EtherTypes, reserved
+       fields, the source address and TLV-like octets after the APDU, every one
+       of the 76 key bits flipped, and the action at the port under three
+       ACTION patterns (3 acting as drop) and the reset values
+     - None
+   * - ``corner_traffic_long_frames``
+     - GOOSE frames of exactly 65,535 octets, tagged and untagged, and of
+       65,534, the same APDU with one or two more octets (MAC_ERROR), IPv4
+       frames of 65,535 and 65,536 octets, header Length 0xFFFF with every
+       length consistent in a frame of 65,535 octets (TRUNCATED), a goosePdu
+       length one short in the 0x82 form, and the state after each rejection
+     - None
+   * - ``corner_traffic_mac_errors``
+     - ``tap_tuser`` on the first, a middle, the last and a padding beat,
+       ``tap_tkeep`` of 2'b00, 2'b01 and 2'b10 on the first, middle, next to
+       last and last beats, a legal 2'b01 on the last beat of odd and even
+       counts, three idle cycles before every beat carrying random
+       ``tuser``, ``tlast`` and ``tkeep``, MAC_ERROR over non-GOOSE, unmatched,
+       confRev, BAD_LENGTH and TRUNCATED, the clean frame after each error, runts
+       of 1 to 21 octets, and one-octet runts on every port 9 and 8 cycles
+       apart with the verdict and overrun counters
+     - None
+   * - ``corner_traffic_slot_chain``
+     - 60 runs of eight frames in consecutive port slots, starting at a random
+       slot so that some runs span the host slot, of two subscriptions with
+       random new events, retransmissions, missed events, duplicates, stale
+       frames and failed checks, counters crossing the wrap, and reasons
+       worked out from the class table. Two seeds
+     - None
+   * - ``corner_traffic_no_refresh``
+     - Duplicate, stale, confRev, simulation, ndsCom, errored and truncated
+       frames every 150 cycles on a stream with TAL 3 ms, no alarm before the
+       lapse, one sweeper ALARM within one sweep period plus the grace after
+       it, and INITIAL with a frame CLEAR on the next retransmission
+     - None
 
 Model-checking cases
 --------------------
