@@ -504,7 +504,9 @@ The queue holds 2,048 records. You read the oldest record through
 stable until you write ``QUEUE_POP``. ``QUEUE_HEAD_INFO.VALID`` is 1 exactly
 when ``QUEUE_LEVEL`` is not zero. A record is counted in ``QUEUE_LEVEL`` and
 can be read at the head at most 5 cycles after the cycle in which it was
-raised. A pop of an empty queue is ignored.
+raised. A pop removes the record that the head shows. A pop while
+``QUEUE_LEVEL`` is 0 is ignored, even when a record raised in the last 5
+cycles has not yet reached the head.
 
 A record that arrives while the queue holds 2,048 records is dropped. It
 increments ``QUEUE_DROP_COUNT`` and sets ``INT_STATUS.QUEUE_OVERFLOW``. The

@@ -94,9 +94,10 @@ Weaknesses
   without a bound outside the make target only.
 * The reference model counts a record in its queue level in the cycle the
   record is raised, so it applies a ``QUEUE_POP`` to a record that the block
-  may not show for up to 5 more cycles. The specification does not say
-  whether such a pop is ignored. Every test pops only a record it has read
-  at the head, so no test reaches that case.
+  may not show for up to 5 more cycles. The specification ignores a pop
+  while ``QUEUE_LEVEL`` is 0, but the model does not know the exact cycle in
+  which a record appears within its window. Every test pops only a record it
+  has read at the head, so no test reaches that case.
 * The rules for a counter clear and an increment in one cycle, and for a
   write-one-to-clear and a new event in one cycle, are checked at the ports
   for ``CMD_DONE`` only. Its event cycle follows from ``BUSY``, while the
