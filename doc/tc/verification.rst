@@ -554,12 +554,17 @@ Run the list, or one test, with the regression runner::
    * - ``tc_corrector_random``
      - 2,500 random frames of every kind, with random gaps, stalls,
        configuration changes, time steps and epoch changes
+   * - ``tc_corrector_runt_next``
+     - Cut frames from one octet to 12 octets past the correctionField, each
+       right before and after a corrected and a recorded frame, with a ready
+       MAC, a 12-cycle stall on every first beat and a MAC ready 60 % of the
+       cycles, with both FCS options
 
 Each test prints a ``MEASURE`` line. ``tc_corrector_latency`` reports the
 smallest and largest latency, their difference, the number of beats, the
 idle cycles and the good and bad FCS counts.
 
-In the last run of the list all eleven tests passed.
+In the last run of the list all twelve tests passed.
 ``tc_corrector_latency`` measured a latency of exactly 7 cycles on all 5,899
 beats, with no variation and no idle cycle, and 158 good and 2 bad output FCS
 for the 2 damaged frames, so target 2 is met. The random test checked 2,500
