@@ -171,6 +171,61 @@ module dmp_hsr_parser_checker
       parser_sched_head_valid_p2 && parser_sched_end_valid_p2 |->
       parser_sched_head_p2.frame_parity == parser_sched_end_p2.frame_parity);
 
+  // Cover points of each port, named by the port
+  logic [1:0] port_code;
+  logic       ready_last_q;
+  logic       head_lost_q;
+  logic       first_beat;
+  logic       start_at_ready;
+  logic       start_before_ready;
+  logic       end_after_lost_head;
+
+  assign port_code = 2'(PORT_ID);
+  assign first_beat = tap_tvalid && !expect_in_frame_q;
+  assign start_at_ready = first_beat && table_units_ready && !ready_last_q;
+  assign start_before_ready = first_beat && !table_units_ready;
+  assign end_after_lost_head = parser_sched_end_valid_p2 && head_lost_q;
+
+  // Remember a lost head descriptor until the end descriptor of its frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_last_q <= 1'b0;
+      head_lost_q  <= 1'b0;
+    end else begin
+      ready_last_q <= table_units_ready;
+      if (head_drop_p1) head_lost_q <= 1'b1;
+      else if (parser_sched_end_valid_p2 || end_drop_p1) head_lost_q <= 1'b0;
+    end
+  end
+
+  covergroup hsr_parser_cg @(posedge clk);
+    option.per_instance = 1;
+    head_overrun_cp: coverpoint port_code iff (rst_n && head_drop_p1 && !end_drop_p1) {
+      bins a = {0}; bins b = {1};
+    }
+    end_overrun_cp: coverpoint port_code iff (rst_n && end_drop_p1 && !head_drop_p1) {
+      bins a = {0}; bins b = {1}; bins i = {2};
+    }
+    both_overrun_cp: coverpoint port_code iff (rst_n && head_drop_p1 && end_drop_p1) {
+      bins a = {0}; bins b = {1};
+    }
+    lost_head_end_cp: coverpoint port_code iff (rst_n && end_after_lost_head) {
+      bins a = {0}; bins b = {1};
+    }
+    same_beat_cp: coverpoint port_code
+        iff (rst_n && parser_sched_head_valid_p2 && parser_sched_end_valid_p2) {
+      bins a = {0}; bins b = {1};
+    }
+    start_at_ready_cp: coverpoint port_code iff (rst_n && start_at_ready) {
+      bins a = {0}; bins b = {1}; bins i = {2};
+    }
+    start_before_ready_cp: coverpoint port_code iff (rst_n && start_before_ready) {
+      bins a = {0}; bins b = {1}; bins i = {2};
+    }
+  endgroup
+
+  hsr_parser_cg parser_coverage = new();
+
 endmodule
 
 bind dmp_hsr_parser dmp_hsr_parser_checker #(

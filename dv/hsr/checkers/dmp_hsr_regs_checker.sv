@@ -27,7 +27,9 @@ module dmp_hsr_regs_checker
     input logic                             flush_busy,
     input logic                             read_busy_q,
     input logic            [   NUM_IRQ-1:0] irq_status_q,
-    input logic            [   NUM_IRQ-1:0] irq_enable_q
+    input logic            [   NUM_IRQ-1:0] irq_enable_q,
+    input logic            [   NUM_IRQ-1:0] irq_set,
+    input logic            [   NUM_IRQ-1:0] irq_clear
 );
 
   localparam logic [3:0] PSTRB_FULL = 4'hF;
@@ -203,6 +205,140 @@ module dmp_hsr_regs_checker
       |(irq_status_q & irq_enable_q)
   ));
 
+  // Cover points of the APB accesses, one per reason for pslverr
+  typedef enum int {
+    ERROR_UNLISTED,
+    ERROR_MISALIGNED,
+    ERROR_READ_ONLY,
+    ERROR_PARTIAL_STROBE,
+    ERROR_CTRL_LOCKED,
+    ERROR_ENABLE_IN_FLUSH,
+    ERROR_FORGET_TIME_RANGE,
+    ERROR_SEQ_LOCKED,
+    ERROR_CMD_NONE,
+    ERROR_CMD_BOTH,
+    ERROR_READ_NOT_READY,
+    ERROR_READ_IN_READ,
+    ERROR_READ_IN_FLUSH,
+    ERROR_FLUSH_NOT_READY,
+    ERROR_FLUSH_ENABLED,
+    ERROR_FLUSH_IN_FLUSH,
+    ERROR_FLUSH_IN_READ,
+    NUM_ERRORS
+  } error_e;
+
+  logic [NUM_ERRORS-1:0] error_cause;
+  logic                  rst_last_q;
+  logic                  table_cmd_write;
+
+  assign table_cmd_write = access_write && (paddr == REG_TABLE_CMD);
+
+  // Classify every reason that applies, from the specification's rules
+  always_comb begin
+    error_cause = '0;
+    error_cause[ERROR_UNLISTED] = paddr[1:0] == 2'b00 && !address_legal;
+    error_cause[ERROR_MISALIGNED] = paddr[1:0] != 2'b00;
+    error_cause[ERROR_READ_ONLY] = access_write && address_legal && address_read_only;
+    error_cause[ERROR_PARTIAL_STROBE] = access_write && address_legal && pstrb != PSTRB_FULL;
+    error_cause[ERROR_CTRL_LOCKED] = access_write && paddr == REG_CTRL && locked_change;
+    error_cause[ERROR_ENABLE_IN_FLUSH] = access_write && paddr == REG_CTRL && pwdata[0]
+        && flush_busy;
+    error_cause[ERROR_FORGET_TIME_RANGE] = access_write && paddr == REG_FORGET_TIME
+        && pwdata[APB_DATA_W-1:FORGET_W] != '0;
+    error_cause[ERROR_SEQ_LOCKED] = access_write && paddr == REG_SEQ_COUNTER
+        && regs_units_config.enable;
+    error_cause[ERROR_CMD_NONE] = table_cmd_write && !cmd_read && !cmd_flush;
+    error_cause[ERROR_CMD_BOTH] = table_cmd_write && cmd_read && cmd_flush;
+    error_cause[ERROR_READ_NOT_READY] = table_cmd_write && cmd_read && !cmd_flush
+        && !table_units_ready;
+    error_cause[ERROR_READ_IN_READ] = table_cmd_write && cmd_read && !cmd_flush && read_busy_q;
+    error_cause[ERROR_READ_IN_FLUSH] = table_cmd_write && cmd_read && !cmd_flush && flush_busy;
+    error_cause[ERROR_FLUSH_NOT_READY] = table_cmd_write && cmd_flush && !cmd_read
+        && !table_units_ready;
+    error_cause[ERROR_FLUSH_ENABLED] = table_cmd_write && cmd_flush && !cmd_read
+        && regs_units_config.enable;
+    error_cause[ERROR_FLUSH_IN_FLUSH] = table_cmd_write && cmd_flush && !cmd_read && flush_busy;
+    error_cause[ERROR_FLUSH_IN_READ] = table_cmd_write && cmd_flush && !cmd_read && read_busy_q;
+  end
+
+  always_ff @(posedge clk) begin
+    rst_last_q <= rst_n;
+  end
+
+  covergroup hsr_apb_cg @(posedge clk);
+    option.per_instance = 1;
+    access_cp: coverpoint {pwrite, pslverr} iff (rst_n && pready) {
+      bins read = {2'b00};
+      bins read_error = {2'b01};
+      bins write = {2'b10};
+      bins write_error = {2'b11};
+    }
+    unlisted_cp: coverpoint error_cause[ERROR_UNLISTED] iff (pslverr) {bins refused = {1'b1};}
+    misaligned_cp: coverpoint error_cause[ERROR_MISALIGNED] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    read_only_cp: coverpoint error_cause[ERROR_READ_ONLY] iff (pslverr) {bins refused = {1'b1};}
+    partial_strobe_cp: coverpoint error_cause[ERROR_PARTIAL_STROBE] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    ctrl_locked_cp: coverpoint error_cause[ERROR_CTRL_LOCKED] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    enable_in_flush_cp: coverpoint error_cause[ERROR_ENABLE_IN_FLUSH] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    forget_time_range_cp: coverpoint error_cause[ERROR_FORGET_TIME_RANGE] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    seq_locked_cp: coverpoint error_cause[ERROR_SEQ_LOCKED] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    cmd_none_cp: coverpoint error_cause[ERROR_CMD_NONE] iff (pslverr) {bins refused = {1'b1};}
+    cmd_both_cp: coverpoint error_cause[ERROR_CMD_BOTH] iff (pslverr) {bins refused = {1'b1};}
+    read_not_ready_cp: coverpoint error_cause[ERROR_READ_NOT_READY] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    read_in_read_cp: coverpoint error_cause[ERROR_READ_IN_READ] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    read_in_flush_cp: coverpoint error_cause[ERROR_READ_IN_FLUSH] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    flush_not_ready_cp: coverpoint error_cause[ERROR_FLUSH_NOT_READY] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    flush_enabled_cp: coverpoint error_cause[ERROR_FLUSH_ENABLED] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    flush_in_flush_cp: coverpoint error_cause[ERROR_FLUSH_IN_FLUSH] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    flush_in_read_cp: coverpoint error_cause[ERROR_FLUSH_IN_READ] iff (pslverr) {
+      bins refused = {1'b1};
+    }
+    first_cycle_cp: coverpoint pready && !rst_last_q iff (rst_n) {bins access = {1'b1};}
+    command_cp: coverpoint {regs_table_flush_start, table_regs_read_valid,
+                            regs_table_seq_write_valid, regs_verdict_count_clear} iff (rst_n) {
+      bins flush = {4'b1000};
+      bins read_data = {4'b0100};
+      bins seq_write = {4'b0010};
+      bins count_clear = {4'b0001};
+    }
+  endgroup
+
+  covergroup hsr_irq_cg @(posedge clk);
+    option.per_instance = 1;
+    live_evict_cp: coverpoint irq_set[IRQ_LIVE_EVICT] iff (rst_n) {bins set = {1'b1};}
+    overrun_cp: coverpoint irq_set[IRQ_OVERRUN] iff (rst_n) {bins set = {1'b1};}
+    flush_done_cp: coverpoint irq_set[IRQ_FLUSH_DONE] iff (rst_n) {bins set = {1'b1};}
+    read_done_cp: coverpoint irq_set[IRQ_READ_DONE] iff (rst_n) {bins set = {1'b1};}
+    set_meets_clear_cp: coverpoint |(irq_set & irq_clear) iff (rst_n) {bins stays_set = {1'b1};}
+    line_cp: coverpoint irq iff (rst_n) {bins low = {1'b0}; bins high = {1'b1};}
+  endgroup
+
+  hsr_apb_cg apb_coverage = new();
+  hsr_irq_cg irq_coverage = new();
+
 endmodule
 
 bind dmp_hsr_regs dmp_hsr_regs_checker u_regs_checker (
@@ -230,5 +366,7 @@ bind dmp_hsr_regs dmp_hsr_regs_checker u_regs_checker (
     .flush_busy                (flush_busy),
     .read_busy_q               (read_busy_q),
     .irq_status_q              (irq_status_q),
-    .irq_enable_q              (irq_enable_q)
+    .irq_enable_q              (irq_enable_q),
+    .irq_set                   (irq_set),
+    .irq_clear                 (irq_clear)
 );

@@ -264,6 +264,52 @@ module dmp_hsr_scheduler_checker
       |-> (sched_table_token_s0.host_read == taken_q)
           && (!taken_q || (sched_table_token_s0.host_bucket == taken_bucket_q)));
 
+  // Cover points of the slots
+  logic        maint_next;
+  logic        read_deferred;
+  int unsigned wait_class;
+  logic        head_replaced;
+  logic        end_replaced;
+
+  assign maint_next = table_units_ready && (32'(next_position) == MAINT_POSITION);
+  assign read_deferred = maint_next && regs_sched_read_valid && maint_read_q;
+  assign head_replaced = |(parser_sched_head_valid_p2[NUM_RING-1:0] & head_issue);
+  assign end_replaced = |(parser_sched_end_valid_p2 & end_issue);
+
+  // Sort the slot wait into none, the longest and the rest
+  always_comb begin
+    wait_class = 1;
+    if (sched_table_token_s0.slot_wait == '0) wait_class = 0;
+    else if (32'(sched_table_token_s0.slot_wait) == MAX_WAIT) wait_class = 2;
+  end
+
+  covergroup hsr_scheduler_cg @(posedge clk);
+    option.per_instance = 1;
+    kind_cp: coverpoint sched_table_token_s0.kind iff (rst_n && token_frame) {
+      bins a_head = {KIND_A_HEAD};
+      bins b_head = {KIND_B_HEAD};
+      bins a_end = {KIND_A_END};
+      bins b_end = {KIND_B_END};
+      bins i_end = {KIND_I_END};
+    }
+    wait_cp: coverpoint wait_class iff (rst_n && token_frame) {
+      bins none = {0}; bins some = {1}; bins longest = {2};
+    }
+    wait_by_kind: cross kind_cp, wait_cp;
+    overtaken_cp: coverpoint head_overtaken iff (rst_n && (|head_overtaken)) {
+      bins a = {2'b01}; bins b = {2'b10};
+    }
+    host_read_cp: coverpoint {sched_regs_read_taken, read_deferred} iff (rst_n && maint_next) {
+      bins taken = {2'b10}; bins deferred_to_sweep = {2'b01};
+    }
+    replaced_cp: coverpoint {head_replaced, end_replaced} iff (rst_n) {
+      bins head = {2'b10, 2'b11}; bins end_kind = {2'b01, 2'b11};
+    }
+    all_pending_cp: coverpoint &expect_pending_q iff (rst_n) {bins five_pending = {1'b1};}
+  endgroup
+
+  hsr_scheduler_cg scheduler_coverage = new();
+
 endmodule
 
 bind dmp_hsr_scheduler dmp_hsr_scheduler_checker u_scheduler_checker (

@@ -220,6 +220,106 @@ module dmp_hsr_verdict_checker
       |parser_units_overrun
   ) |-> verdict_regs_counters == counters_last_q);
 
+  // Cover points of the verdict ports and counters
+  logic [NUM_TAPS-1:0][1:0] end_route;
+  logic                     count_meets_clear;
+  int unsigned              unique_step;
+
+  // Route of each end verdict as {forward, deliver}
+  always_comb begin
+    for (int port = 0; port < NUM_TAPS; port++) begin
+      end_route[port] = {
+        verdict_end_dest[port].to_a || verdict_end_dest[port].to_b, verdict_end_dest[port].to_i
+      };
+    end
+  end
+
+  assign count_meets_clear = regs_verdict_count_clear
+      && (table_verdict_result_s3.valid || (|parser_units_overrun));
+  assign unique_step = 32'(table_verdict_result_s3.events.unique_a)
+      + 32'(table_verdict_result_s3.events.unique_b);
+
+  covergroup hsr_verdict_port_cg @(posedge clk);
+    option.per_instance = 1;
+    head_a_cp: coverpoint verdict_head_reason[PORT_A] iff (rst_n && verdict_head_valid[PORT_A]) {
+      bins accept = {REASON_ACCEPT};
+      bins duplicate = {REASON_DUPLICATE};
+      bins own = {REASON_OWN};
+      bins disabled = {REASON_DISABLED};
+      bins frame_ended = {REASON_FRAME_ENDED};
+    }
+    head_b_cp: coverpoint verdict_head_reason[PORT_B] iff (rst_n && verdict_head_valid[PORT_B]) {
+      bins accept = {REASON_ACCEPT};
+      bins duplicate = {REASON_DUPLICATE};
+      bins own = {REASON_OWN};
+      bins disabled = {REASON_DISABLED};
+      bins frame_ended = {REASON_FRAME_ENDED};
+    }
+    end_a_cp: coverpoint verdict_end_reason[PORT_A] iff (rst_n && verdict_end_valid[PORT_A]) {
+      bins accept = {REASON_ACCEPT};
+      bins duplicate = {REASON_DUPLICATE};
+      bins own = {REASON_OWN};
+      bins link_local = {REASON_LINK_LOCAL};
+      bins untagged = {REASON_UNTAGGED};
+      bins bad_tag = {REASON_BAD_TAG};
+      bins mac_error = {REASON_MAC_ERROR};
+      bins disabled = {REASON_DISABLED};
+      bins no_trailer = {REASON_NO_TRAILER};
+    }
+    end_b_cp: coverpoint verdict_end_reason[PORT_B] iff (rst_n && verdict_end_valid[PORT_B]) {
+      bins accept = {REASON_ACCEPT};
+      bins duplicate = {REASON_DUPLICATE};
+      bins own = {REASON_OWN};
+      bins link_local = {REASON_LINK_LOCAL};
+      bins untagged = {REASON_UNTAGGED};
+      bins bad_tag = {REASON_BAD_TAG};
+      bins mac_error = {REASON_MAC_ERROR};
+      bins disabled = {REASON_DISABLED};
+      bins no_trailer = {REASON_NO_TRAILER};
+    }
+    end_i_cp: coverpoint verdict_end_reason[PORT_I] iff (rst_n && verdict_end_valid[PORT_I]) {
+      bins accept = {REASON_ACCEPT};
+      bins link_local = {REASON_LINK_LOCAL};
+      bins mac_error = {REASON_MAC_ERROR};
+      bins disabled = {REASON_DISABLED};
+      bins tagged_in = {REASON_TAGGED_IN};
+    }
+    head_forward_cp: coverpoint verdict_head_forward iff (rst_n && (|verdict_head_forward)) {
+      bins a = {2'b01}; bins b = {2'b10}; bins both = {2'b11};
+    }
+    end_a_route_cp: coverpoint end_route[PORT_A] iff (rst_n && verdict_end_valid[PORT_A]) {
+      bins none = {2'b00}; bins deliver = {2'b01}; bins forward = {2'b10}; bins both = {2'b11};
+    }
+    end_b_route_cp: coverpoint end_route[PORT_B] iff (rst_n && verdict_end_valid[PORT_B]) {
+      bins none = {2'b00}; bins deliver = {2'b01}; bins forward = {2'b10}; bins both = {2'b11};
+    }
+    end_i_edit_cp: coverpoint verdict_end_edit[PORT_I]
+        iff (rst_n && verdict_end_valid[PORT_I] && end_route[PORT_I] == 2'b10) {
+      bins none = {EDIT_NONE}; bins add = {EDIT_ADD};
+    }
+    head_with_end_cp: coverpoint (|verdict_head_valid) && (|verdict_end_valid) iff (rst_n) {
+      bins same_cycle = {1'b1};
+    }
+    several_ends_cp: coverpoint $countones(verdict_end_valid) iff (rst_n) {
+      bins two = {2}; bins three = {3};
+    }
+  endgroup
+
+  covergroup hsr_counter_cg @(posedge clk);
+    option.per_instance = 1;
+    clear_cp: coverpoint count_meets_clear iff (rst_n) {bins count_lost = {1'b1};}
+    unique_cp: coverpoint unique_step iff (rst_n && table_verdict_result_s3.valid) {
+      bins one = {1}; bins several = {[2 : NUM_WAYS]};
+    }
+    live_evict_cp: coverpoint verdict_regs_live_evict iff (rst_n) {bins counted = {1'b1};}
+    overrun_cp: coverpoint parser_units_overrun iff (rst_n && (|parser_units_overrun)) {
+      bins a = {3'b001}; bins b = {3'b010}; bins i = {3'b100};
+    }
+  endgroup
+
+  hsr_verdict_port_cg verdict_coverage = new();
+  hsr_counter_cg      counter_coverage = new();
+
 endmodule
 
 bind dmp_hsr_verdict dmp_hsr_verdict_checker u_verdict_checker (
