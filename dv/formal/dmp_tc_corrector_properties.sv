@@ -126,6 +126,37 @@ module dmp_tc_corrector_properties
   logic                   free;
   logic [     WAIT_W-1:0] wait_q;
 
+  // Delay line state that the induction helpers compare with
+  localparam int unsigned LINE_INDEX_W = $clog2(DELAY_LINE_BEATS);
+  logic [OCCUPANCY_W-1:0] line_held;
+  logic [OCCUPANCY_W-1:0] line_fill;
+  logic                   line_out_beat;
+  logic [OCCUPANCY_W-1:0] tracked_place;
+  logic [LINE_INDEX_W-1:0] tracked_slot;
+  logic                   tracked_held;
+  logic                   tracked_in_slot;
+  logic                   tracked_in_output;
+  logic [OCCUPANCY_W-1:0] behind;
+  logic [LINE_INDEX_W-1:0] next_slot;
+  logic [LINE_INDEX_W-1:0] after_slot;
+  logic [            3:0] type_index;
+
+  // First-beat context of the frame in the correction stage
+  logic                   out_frame_q;
+  logic                   first_taken;
+  logic                   context_write;
+  logic                   result_used;
+  logic [OCCUPANCY_W-1:0] starts_waiting_q;
+  logic [            3:0] reads_left_q;
+  logic                   context_overwritten_q;
+  logic                   input_in_stage;
+  logic                   result_kept;
+  logic [DELAY_LINE_BEATS:0] place_held;
+  logic [DELAY_LINE_BEATS:0] place_first;
+  logic [DELAY_LINE_BEATS:0] place_last;
+  logic [OCCUPANCY_W-1:0] firsts_held;
+  logic [OCCUPANCY_W-1:0] input_place;
+
   always_ff @(posedge clk) started_q <= 1'b1;
 
   // Start in reset and stay out of it
@@ -329,8 +360,246 @@ module dmp_tc_corrector_properties
     end
   end
 
+  // Follow the context from its capture to the correction stage's last read in cycle a + 7
+  assign first_taken   = leaving && !out_frame_q;
+  assign context_write = accepted && in_sideband.start;
+  assign result_used   = leaving && out_tlast &&
+      (u_corrector.corrector_line_correct_q || u_corrector.record_pending_q);
+
+  assign input_in_stage = in_frame_q && starts_waiting_q == '0;
+
+  // Framing flags of the held beats in order, the output register first
+  always_comb begin
+    logic [LINE_INDEX_W-1:0] slot;
+    logic [OCCUPANCY_W-1:0]  fill_place;
+    place_held  = '0;
+    place_first = '0;
+    place_last  = '0;
+    firsts_held = '0;
+    input_place = '0;
+    if (line_out_beat) begin
+      place_held[0]  = 1'b1;
+      place_first[0] = u_corrector.u_delay_line.out_first_q;
+      place_last[0]  = u_corrector.u_delay_line.out_last_q;
+    end
+    for (int place = 0; place < DELAY_LINE_BEATS; place++) begin
+      slot = u_corrector.u_delay_line.read_index_q + LINE_INDEX_W'(place);
+      fill_place = OCCUPANCY_W'(place) + OCCUPANCY_W'(line_out_beat);
+      if (OCCUPANCY_W'(place) < line_fill) begin
+        place_held[fill_place]  = 1'b1;
+        place_first[fill_place] = u_corrector.u_delay_line.slot_q[slot].first;
+        place_last[fill_place]  = u_corrector.u_delay_line.slot_q[slot].last;
+      end
+    end
+    for (int place = 0; place <= DELAY_LINE_BEATS; place++) begin
+      if (place_held[place] && place_first[place]) begin
+        firsts_held = firsts_held + 1'b1;
+        input_place = OCCUPANCY_W'(place);
+      end
+    end
+  end
+
+  assign result_kept = !context_overwritten_q && reads_left_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_frame_q           <= 1'b0;
+      starts_waiting_q      <= '0;
+      reads_left_q          <= '0;
+      context_overwritten_q <= 1'b0;
+    end else begin
+      if (leaving) out_frame_q <= !out_tlast;
+      starts_waiting_q <= starts_waiting_q + OCCUPANCY_W'(context_write) -
+          OCCUPANCY_W'(first_taken);
+      if (first_taken) begin
+        reads_left_q          <= 4'(TX_OFFSET_DELAY + 4);
+        context_overwritten_q <= starts_waiting_q > OCCUPANCY_W'(1) || context_write;
+      end else begin
+        if (reads_left_q != '0) reads_left_q <= reads_left_q - 1'b1;
+        if (context_write && reads_left_q > 4'd1) context_overwritten_q <= 1'b1;
+      end
+    end
+  end
+
+  // Where the tracked beat is, in the output register or in a slot
+  assign line_held = OCCUPANCY_W'(u_corrector.u_delay_line.held_q);
+  assign line_fill = OCCUPANCY_W'(u_corrector.u_delay_line.fill_q);
+  assign line_out_beat = u_corrector.u_delay_line.out_valid_q &&
+      !u_corrector.u_delay_line.out_abort_q;
+  assign tracked_place = ahead_q - OCCUPANCY_W'(line_out_beat);
+  assign tracked_slot = u_corrector.u_delay_line.read_index_q + tracked_place[LINE_INDEX_W-1:0];
+
+  assign tracked_held      = tracked_q && !out_seen_q;
+  assign tracked_in_output = tracked_held && ahead_q == '0 && line_out_beat;
+  assign tracked_in_slot   = tracked_held && !tracked_in_output;
+  assign behind            = occupancy_q - ahead_q - 1'b1;
+  assign next_slot         = tracked_slot + 1'b1;
+  assign after_slot        = tracked_slot + 2'd2;
+  assign type_index        = 4'd6 + (u_corrector.u_walker.vlan_q ? 4'd2 : 4'd0) +
+      (u_corrector.u_walker.hsr_q ? 4'd3 : 4'd0);
+
+  // Octets in a tracked beat's keep count
+  function automatic logic [INDEX_W+1:0] keep_octets(logic [KEEP_W-1:0] keep);
+    return keep == 2'b11 ? (INDEX_W + 2)'(2) : (INDEX_W + 2)'(1);
+  endfunction
+
   always_comb begin
     if (started_q && rst_n) begin
+`ifdef OCTET_INVARIANTS
+      // The corrector's walker agrees with the harness's
+      if (header_q == '0) assert (!ptp_q);
+      if (in_frame_q) begin
+        assert (u_corrector.u_walker.index_q == 5'(in_index_q));
+        assert (u_corrector.u_walker.vlan_q == (in_index_q > INDEX_W'(6) &&
+            type_first_q == TPID_VLAN));
+        assert (u_corrector.u_walker.hsr_q == ((in_index_q > INDEX_W'(6) &&
+            type_first_q == ETHERTYPE_HSR) || (in_index_q > INDEX_W'(8) &&
+            type_first_q == TPID_VLAN && type_second_q == ETHERTYPE_HSR)));
+        assert (u_corrector.u_walker.type_ptp_q == ptp_q);
+        assert (header_q == (5'(in_index_q) > 5'(type_index) ?
+            {5'(type_index) + 5'd1, 1'b0} : 6'd0));
+        if (u_corrector.u_walker.walker_corrector_event_q) assert (ptp_q && header_q != '0);
+        if (u_corrector.candidate_q) assert (frame_enable_q && ptp_q && header_q != '0);
+        assert (u_corrector.frame_config_q.enable == frame_enable_q);
+        assert (u_corrector.frame_config_q.fcs_present == frame_fcs_q);
+      end
+
+      // The tracked frame's length is known once its tlast is in
+      assert (header_q inside {6'd0, 6'd14, 6'd18, 6'd20, 6'd24});
+      if (tracked_q) begin
+        assert (tracked_header_q inside {6'd0, 6'd14, 6'd18, 6'd20, 6'd24});
+        assert (tracked_keep_q == 2'b11 || (tracked_keep_q == 2'b01 && tracked_last_q));
+        if (tracked_last_q) begin
+          assert (length_q == (INDEX_W + 2)'({tracked_index_q, 1'b0}) + keep_octets(tracked_keep_q));
+        end else if (length_known_q) begin
+          assert (length_q >= (INDEX_W + 2)'({tracked_index_q, 1'b0}) + (INDEX_W + 2)'(3));
+        end
+      end
+      if (out_seen_q || tracked_open_q || two_on_q || length_known_q) assert (tracked_q);
+      if (tracked_q) assert (length_known_q == !tracked_open_q);
+      if (tracked_last_q) assert (!tracked_open_q);
+      if (tracked_open_q) begin
+        assert (in_frame_q && in_index_q > tracked_index_q);
+        if (tracked_held) assert (INDEX_W'(behind) == in_index_q - tracked_index_q - 1'b1);
+        assert (two_on_q == (in_index_q > tracked_index_q + INDEX_W'(2)));
+      end
+
+      // The tracked beat's slot, and the two beats behind it while they settle its FCS window
+      if (tracked_in_slot) begin
+        assert (u_corrector.u_delay_line.slot_q[tracked_slot].data == tracked_data_q);
+        assert (u_corrector.u_delay_line.slot_q[tracked_slot].enable == tracked_enable_q);
+        assert (u_corrector.u_delay_line.slot_q[tracked_slot].fcs == tracked_fcs_q);
+        if (u_corrector.u_delay_line.slot_q[tracked_slot].cf) assert (in_cf);
+        if (!tracked_last_q) begin
+          if (behind == '0) begin
+            assert (tracked_open_q && in_index_q == tracked_index_q + INDEX_W'(1));
+          end else if (u_corrector.u_delay_line.slot_q[next_slot].last) begin
+            assert (length_known_q);
+            assert (length_q == (INDEX_W + 2)'({tracked_index_q, 1'b0}) + (INDEX_W + 2)'(2) +
+                keep_octets(u_corrector.u_delay_line.slot_q[next_slot].keep));
+          end else if (behind == OCCUPANCY_W'(1)) begin
+            assert (tracked_open_q && in_index_q == tracked_index_q + INDEX_W'(2));
+          end else begin
+            assert (two_on_q);
+            if (u_corrector.u_delay_line.slot_q[after_slot].last) begin
+              assert (length_known_q);
+              assert (length_q == (INDEX_W + 2)'({tracked_index_q, 1'b0}) + (INDEX_W + 2)'(4) +
+                  keep_octets(u_corrector.u_delay_line.slot_q[after_slot].keep));
+            end
+          end
+        end
+      end
+
+      // Once in the output register the window is settled and the octets outside it are kept
+      if (out_seen_q) assert (fcs_settled);
+      if (tracked_in_output) begin
+        assert (fcs_settled);
+        if (tracked_keep_q[0] && !lane_in_window[0]) begin
+          assert (u_corrector.u_delay_line.out_data_q[7:0] == tracked_data_q[7:0]);
+        end
+        if (tracked_keep_q[1] && !lane_in_window[1]) begin
+          assert (u_corrector.u_delay_line.out_data_q[15:8] == tracked_data_q[15:8]);
+        end
+      end
+`endif
+`ifdef LINE_INVARIANTS
+      // Counts that must agree, stated so that induction can close
+      assert (occupancy_q == line_held);
+      if (in_frame_q) assert (u_corrector.in_synced_q);
+      if (!in_frame_q) assert (in_index_q == '0 && header_q == '0);
+      assert (in_index_q < INDEX_W'(MAX_BEATS));
+      assert (line_held == line_fill + OCCUPANCY_W'(line_out_beat));
+      assert (line_fill <= OCCUPANCY_W'(DELAY_LINE_BEATS));
+      assert (occupancy_q <= OCCUPANCY_W'(DELAY_LINE_BEATS));
+      if (in_frame_q) assert (in_index_q != '0);
+      if (line_out_beat) assert (u_corrector.u_delay_line.out_keep_q != '0);
+      for (int place = 0; place < DELAY_LINE_BEATS; place++) begin
+        if (OCCUPANCY_W'(place) < line_fill) begin
+          assert (u_corrector.u_delay_line.slot_q[u_corrector.u_delay_line.read_index_q +
+              LINE_INDEX_W'(place)].keep != '0);
+        end
+      end
+      assert (LINE_INDEX_W'(u_corrector.u_delay_line.write_index_q -
+          u_corrector.u_delay_line.read_index_q) == line_fill[LINE_INDEX_W-1:0]);
+      if (!abort_done_q) begin
+        assert (u_corrector.u_delay_line.out_valid_q && u_corrector.u_delay_line.out_abort_q);
+      end else if (u_corrector.u_delay_line.out_abort_q) begin
+        assert (!u_corrector.u_delay_line.out_valid_q);
+      end
+
+      // The tracked beat keeps its framing wherever it is held
+      if (tracked_q && !out_seen_q) begin
+        assert (ahead_q < occupancy_q);
+        if (ahead_q == '0 && line_out_beat) begin
+          assert (u_corrector.u_delay_line.out_keep_q == tracked_keep_q);
+          assert (u_corrector.u_delay_line.out_last_q == tracked_last_q);
+        end else begin
+          assert (u_corrector.u_delay_line.slot_q[tracked_slot].keep == tracked_keep_q);
+          assert (u_corrector.u_delay_line.slot_q[tracked_slot].last == tracked_last_q);
+        end
+      end
+`endif
+`ifdef CONTEXT_INVARIANTS
+      // Only the frame in the correction stage can be on the input once its first beat is
+      // taken, and it then has at most 15 - reads_left_q beats in
+      assert (u_corrector.u_delay_line.ready_q == (occupancy_q < OCCUPANCY_W'(DELAY_LINE_BEATS)));
+      assert (starts_waiting_q + OCCUPANCY_W'(out_frame_q && !input_in_stage) <= occupancy_q);
+      if (!out_frame_q && occupancy_q != '0) assert (starts_waiting_q != '0);
+      assert (firsts_held == starts_waiting_q);
+      if (place_held[0]) assert (place_first[0] == !out_frame_q);
+      for (int place = 1; place <= DELAY_LINE_BEATS; place++) begin
+        if (place_held[place]) assert (place_first[place] == place_last[place-1]);
+      end
+      if (occupancy_q != '0) assert (place_last[occupancy_q-1'b1] == !in_frame_q);
+      if (in_frame_q && starts_waiting_q != '0) begin
+        assert ((INDEX_W + 1)'(occupancy_q - input_place) == (INDEX_W + 1)'(in_index_q));
+      end
+      if (u_corrector.candidate_q && in_frame_q) assert (in_index_q >= INDEX_W'(10));
+      if (in_frame_q && starts_waiting_q != '0) begin
+        assert ((INDEX_W + 1)'(in_index_q) + (INDEX_W + 1)'(starts_waiting_q) - 1'b1 +
+            (INDEX_W + 1)'(out_frame_q) <= (INDEX_W + 1)'(occupancy_q));
+      end
+      if (input_in_stage) begin
+        assert (out_frame_q);
+        assert (!context_overwritten_q);
+        if (reads_left_q != '0) assert (in_index_q + INDEX_W'(reads_left_q) <= INDEX_W'(15));
+      end
+      if (in_frame_q) begin
+        assert (u_corrector.u_walker.index_q == 5'(in_index_q));
+        if (u_corrector.u_walker.walker_corrector_whole_q) assert (in_index_q >= INDEX_W'(24));
+      end
+
+      // A frame is marked for use only once it is long enough to be past the hazard
+      if (u_corrector.corrector_line_correct_q || u_corrector.record_pending_q) begin
+        assert (out_frame_q);
+        assert (result_kept);
+      end
+`endif
+`ifdef PROVE_CONTEXT
+      // A used correction or record was computed from its own frame's context
+      if (result_used) assert (result_kept);
+      if (first_taken) assert (starts_waiting_q != '0);
+`endif
 `ifdef PROVE_COUNT
       // Nothing leaves that did not come in, and the line holds at most its beats
       if (out_tvalid && abort_done_q) assert (occupancy_q != '0);
