@@ -1240,6 +1240,12 @@ package dmp_hsr_model_pkg;
       bit [APB_DATA_W-1:0] word_known = '0;
       value = '0;
       known = ~table_field_mask(word);
+
+      // Every word reads 0 until the first read completes
+      if (!read_done_once) begin
+        known = '1;
+        return;
+      end
       if (!read_carried) return;
       case (word)
         0: begin
