@@ -239,6 +239,12 @@ package dmp_hsr_top_tests_pkg;
   `include "hsr_top_maintenance.svh"
   `include "hsr_top_take_back.svh"
   `include "hsr_top_read_wrap.svh"
+  `include "hsr_top_reset_edges.svh"
+  `include "hsr_top_forget_max.svh"
+  `include "hsr_top_beat_gaps.svh"
+  `include "hsr_top_way_choice.svh"
+  `include "hsr_top_enable_toggle.svh"
+  `include "hsr_top_reset_random.svh"
 
   function automatic dmp_hsr_top_test create_test(string name, dmp_hsr_env env);
     case (name)
@@ -300,6 +306,30 @@ package dmp_hsr_top_tests_pkg;
       end
       "hsr_top_read_wrap": begin
         hsr_top_read_wrap test = new(env);
+        return test;
+      end
+      "hsr_top_reset_edges": begin
+        hsr_top_reset_edges test = new(env);
+        return test;
+      end
+      "hsr_top_forget_max": begin
+        hsr_top_forget_max test = new(env);
+        return test;
+      end
+      "hsr_top_beat_gaps": begin
+        hsr_top_beat_gaps test = new(env);
+        return test;
+      end
+      "hsr_top_way_choice": begin
+        hsr_top_way_choice test = new(env);
+        return test;
+      end
+      "hsr_top_enable_toggle": begin
+        hsr_top_enable_toggle test = new(env);
+        return test;
+      end
+      "hsr_top_reset_random": begin
+        hsr_top_reset_random test = new(env);
         return test;
       end
       default: return null;
