@@ -123,9 +123,12 @@ reading of the specification.
    * - Event
      - Earliest cycle
      - Latest cycle
-   * - Frame counters, ``INT_STATUS.SATURATED`` and ``DAMAGED``
+   * - Frame counters
      - First beat accepted on ``tx_in``
      - The cycle after the tlast beat leaves
+   * - ``INT_STATUS.SATURATED`` and ``DAMAGED``
+     - First beat accepted on ``tx_in``
+     - 3 cycles after the tlast beat leaves
    * - ``CNT_RESET_DROP``, ``INT_STATUS.RESET_DROP``
      - Discarded tlast beat
      - 3 cycles later

@@ -746,6 +746,7 @@ package dmp_tc_model_pkg;
     localparam int RESET_DROP_WINDOW = 3;
     localparam int CAPTURE_DROP_WINDOW = 3;
     localparam int STEP_WINDOW = 3;
+    localparam int FRAME_STATUS_WINDOW = 3;
     localparam int READ_DELAY = 4;
 
     // Reset and time
@@ -1232,6 +1233,10 @@ package dmp_tc_model_pkg;
           out.epoch
       );
       longint certain = out.last_cycle + 1;
+
+      // SATURATED and DAMAGED are sticky bits, which show an event at most 3 cycles after it,
+      // the event being the tlast beat leaving
+      longint status_certain = out.last_cycle + FRAME_STATUS_WINDOW;
       bit good = 1'b1;
       dmp_tc_record_t record;
 
@@ -1303,7 +1308,8 @@ package dmp_tc_model_pkg;
       frame.provisional[3].cancelled = !expected.tuser;
       frame.provisional[4].cancelled = expected.result != RESULT_SATURATED;
       foreach (frame.provisional[i]) frame.provisional[i].certain = certain;
-      if (expected.tuser) void'(status[INT_DAMAGED].note(frame.first_cycle, certain));
+      frame.provisional[4].certain = status_certain;
+      if (expected.tuser) void'(status[INT_DAMAGED].note(frame.first_cycle, status_certain));
 
       // Transmit record
       if (frame.settings.enable && frame.sideband.ingress_port == HOST_PORT &&

@@ -228,6 +228,8 @@ package dmp_tc_top_tests_pkg;
   `include "tc_top_register_errors.svh"
   `include "tc_top_epoch_edges.svh"
   `include "tc_top_correction_limits.svh"
+  `include "tc_top_counters_traffic.svh"
+  `include "tc_top_event_timing.svh"
 
   function automatic dmp_tc_top_test create_test(string name, dmp_tc_env env);
     case (name)
@@ -329,6 +331,14 @@ package dmp_tc_top_tests_pkg;
       end
       "tc_top_correction_limits": begin
         tc_top_correction_limits test = new(env);
+        return test;
+      end
+      "tc_top_counters_traffic": begin
+        tc_top_counters_traffic test = new(env);
+        return test;
+      end
+      "tc_top_event_timing": begin
+        tc_top_event_timing test = new(env);
         return test;
       end
       default: return null;
