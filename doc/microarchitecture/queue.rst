@@ -157,5 +157,9 @@ that the staging FIFO never overflows and stays within 11 records, that the
 head valid equals a nonzero level and the head slot is loaded, that no bank
 is read and written in one cycle, that each arrival is either accepted or
 dropped and drops happen only on a full queue, and the level timing rule
-above. In simulation it also keeps its own list of accepted records, compares
-the head with the oldest one in every cycle and checks the drop count.
+above. It also asserts that at most eight records are fetched and that the
+distance registers agree, so that the records in the banks and the fetched
+ones add up to the records past the head, and those and the staging FIFO to
+the held count. In simulation it keeps its own list of accepted records,
+compares the head with the oldest one in every cycle and checks the drop
+count.

@@ -203,7 +203,8 @@ direction and data), that ``pready`` comes only in an access phase and never
 with a wait state out of reset, that ``pslverr`` comes only with
 ``pready``, that ``prdata`` is zero outside the access cycle of a read, that
 the command registers refuse writes while busy or before ready, that
-``regs_sched_cmd_valid`` stays high with a stable command until taken, that
+``regs_sched_cmd_valid`` rises only after a ``CMD`` write, stays high with a
+stable command until taken and falls in the cycle after it, that
 busy covers the whole command and ends only with its result, that a result
 carries the opcode of the command, and that the pop and clear pulses come
 only from a completing write to their registers.

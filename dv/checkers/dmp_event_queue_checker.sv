@@ -6,7 +6,9 @@ module dmp_event_queue_checker
     parameter int unsigned QUEUE_RECORDS = QUEUE_DEPTH,
     parameter int unsigned HELD_W = 12,
     parameter int unsigned STAGE_COUNT_W = 5,
-    parameter int unsigned STAGE_BOUND = 11
+    parameter int unsigned STAGE_BOUND = 11,
+    parameter int unsigned INDEX_W = 12,
+    parameter int unsigned ROOM_W = 4
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -28,7 +30,10 @@ module dmp_event_queue_checker
     input logic        [                  3:0] bank_read,
     input logic        [                  7:0] head_bypass,
     input logic        [                  7:0] head_land,
-    input logic        [                  2:0] head_slot
+    input logic        [                  2:0] head_slot,
+    input logic        [          INDEX_W-1:0] bank_records_q,
+    input logic        [          INDEX_W-1:0] head_distance_q,
+    input logic        [           ROOM_W-1:0] head_fetched_q
 );
 
   localparam int unsigned STAGE_DEPTH = 16;
@@ -38,6 +43,7 @@ module dmp_event_queue_checker
   logic       head_loaded;
   logic       held_matches_level;
   logic       stage_fits;
+  logic       distances_agree;
 
   // Track which head slots hold a landed record
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,6 +67,12 @@ module dmp_event_queue_checker
   assign stage_fits = (STAGE_COUNT_W + 1)'(stage_count_q) + (STAGE_COUNT_W + 1)'(arrival_accept_count)
       <= (STAGE_COUNT_W + 1)'(STAGE_DEPTH) + (STAGE_COUNT_W + 1)'(drain_count);
 
+  // Records past the head are either in the banks or fetched, and with the
+  // staging FIFO they make up the held count
+  assign distances_agree = (head_fetched_q <= ROOM_W'(8))
+      && (32'(bank_records_q) + 32'(head_fetched_q) == 32'(head_distance_q))
+      && (32'(head_distance_q) + 32'(stage_count_q) == 32'(queue_held_q));
+
 `ifdef FORMAL
 
   always_ff @(posedge clk) begin
@@ -74,6 +86,7 @@ module dmp_event_queue_checker
       assert ((bank_write & bank_read) == '0);
       assert (held_matches_level);
       assert ((arrival_accept & arrival_drop) == '0);
+      assert (distances_agree);
     end
   end
 
@@ -115,6 +128,9 @@ module dmp_event_queue_checker
   arrival_accepted_or_dropped :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (arrival_accept | arrival_drop) == sup_queue_valid && (arrival_accept & arrival_drop) == '0);
+
+  distances_agree_with_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) distances_agree);
 
   drop_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -163,7 +179,9 @@ endmodule
 bind dmp_event_queue dmp_event_queue_checker #(
     .QUEUE_RECORDS(QUEUE_RECORDS),
     .HELD_W       (HELD_W),
-    .STAGE_COUNT_W(STAGE_COUNT_W)
+    .STAGE_COUNT_W(STAGE_COUNT_W),
+    .INDEX_W      (INDEX_W),
+    .ROOM_W       (ROOM_W)
 ) u_event_queue_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -185,5 +203,8 @@ bind dmp_event_queue dmp_event_queue_checker #(
     .bank_read             (bank_read),
     .head_bypass           (head_bypass),
     .head_land             (head_land),
-    .head_slot             (head_slot)
+    .head_slot             (head_slot),
+    .bank_records_q        (bank_records_q),
+    .head_distance_q       (head_distance_q),
+    .head_fetched_q        (head_fetched_q)
 );

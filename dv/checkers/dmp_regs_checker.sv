@@ -77,6 +77,14 @@ module dmp_regs_checker
       regs_sched_cmd
   ));
 
+  a_valid_drops_when_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_regs_cmd_taken |=> !regs_sched_cmd_valid);
+
+  a_valid_rises_on_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !regs_sched_cmd_valid ##1 regs_sched_cmd_valid |-> $past(cmd_start));
+
   a_taken_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_regs_cmd_taken |-> regs_sched_cmd_valid);
