@@ -301,6 +301,15 @@ Test plan
        lapse, one sweeper ALARM within one sweep period plus the grace after
        it, and INITIAL with a frame CLEAR on the next retransmission
      - None
+   * - ``corner_review_rtl``
+     - A STATE_READ with its S5 two cycles before to two cycles after the
+       sweeper ALARM of a lapsed subscription (ALARM read from the decision
+       cycle on), and supervision across the wrap of ``tod_ns[53:8]`` at
+       2^54 ns: a TAL-0 refresh 2 us before the wrap followed by a late
+       refresh 1 us after it (frame ALARM and CLEAR), and a TAL of 1 ms armed
+       400 us before the wrap that raises no ALARM until its deadline and the
+       grace have passed
+     - None
 
 Model-checking cases
 --------------------

@@ -37,6 +37,7 @@ package dmp_corner_tests_pkg;
   `include "corner_host_queue_timing.svh"
   `include "corner_host_age_limits.svh"
   `include "corner_host_random_apb.svh"
+  `include "corner_review_rtl.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
@@ -146,6 +147,10 @@ package dmp_corner_tests_pkg;
       end
       "corner_traffic_no_refresh": begin
         corner_traffic_no_refresh test = new(env, name);
+        return test;
+      end
+      "corner_review_rtl": begin
+        corner_review_rtl test = new(env, name);
         return test;
       end
       default: return null;
