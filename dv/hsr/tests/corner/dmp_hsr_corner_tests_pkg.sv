@@ -32,6 +32,7 @@ package dmp_hsr_corner_tests_pkg;
   `include "hsr_corner_config_edge.svh"
   `include "hsr_corner_irq_clear.svh"
   `include "hsr_corner_da_class.svh"
+  `include "hsr_corner_seq_write.svh"
 
   function automatic dmp_hsr_corner_test create_corner_test(string name, dmp_hsr_env env);
     case (name)
@@ -113,6 +114,10 @@ package dmp_hsr_corner_tests_pkg;
       end
       "hsr_corner_da_class": begin
         hsr_corner_da_class test = new(env, name);
+        return test;
+      end
+      "hsr_corner_seq_write": begin
+        hsr_corner_seq_write test = new(env, name);
         return test;
       end
       default: return null;
