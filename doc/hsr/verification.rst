@@ -126,9 +126,6 @@ specification, and none of them has been seen to disagree with the RTL.
    * - With ``FCS_PRESENT`` set, whether FCS octets count as arrived for the
        six DA octets and for the HSR EtherType at octet 13 + V
      - They count, because header fields are read from the octets on the tap
-   * - ``TABLE_DATA`` before the first host read
-     - Not predicted, only the bits that the register does not list are
-       checked as 0
 
 Tests of the top-level bench
 ----------------------------
@@ -215,6 +212,46 @@ behaviour in every test, so the table lists only what each test adds.
        (``CntDuplicateB`` 0, ``CntRxB`` 48). Sampled ``TABLE_DATA`` words,
        every verdict and the counters are compared with the model, and the
        test checks that the reads and the sweeper each got every second slot
+   * - ``hsr_top_reset_edges``
+     - A reset during the initialization pass, ``TABLE_CMD`` reads and
+       flushes in the cycle before and the cycle in which ``ready`` rises,
+       ``STATUS`` around that cycle, frames whose first beat comes one cycle
+       before or with ``ready`` on every tap, a reset during a flush (no
+       ``FLUSH_BUSY`` or ``FLUSH_DONE`` after it, ``ENABLE`` accepted, entries
+       inserted after it kept), a ``SEQ_COUNTER`` write cut by reset before
+       its maintenance slot, ``TABLE_DATA`` and ``IRQ_STATUS`` reading 0 after
+       reset, ``COUNT_CLEAR`` writes with bit 0 clear or a partial strobe,
+       ``IRQ_STATUS`` bits cleared one at a time, ``ENABLE`` set together with
+       a new mode, and a one-cycle reset in traffic with a write in the first
+       cycle after it
+   * - ``hsr_top_beat_gaps``
+     - 150 copy pairs in each of five modes (HSR with and without
+       cut-through, HSR and PRP with and without the FCS) with idle cycles
+       between beats, always before the SeqNr beat and the last beat, with
+       runts, VLAN tags, MAC errors, missing copies and frames from I
+   * - ``hsr_top_enable_toggle``
+     - Random traffic with faults in HSR and PRP while ``ENABLE`` is cleared
+       and set again every 20 to 400 cycles, with ``CUT_THROUGH`` changed and
+       ``SEQ_COUNTER`` written while disabled, so that head and end tokens of
+       one frame see different ``ENABLE`` values
+   * - ``hsr_top_reset_random``
+     - Ten resets of 1 to 6 cycles at random points of traffic in HSR and
+       PRP, during a flush, with a host read pending or just after
+       ``COUNT_CLEAR``, some followed by a second reset inside the
+       initialization pass, each with a random access in the first cycle out
+       of reset, then register, counter and bucket read-back
+   * - ``hsr_top_forget_max``
+     - Bench ``hsr_top_wrap``. ``FORGET_TIME`` at 32,767 units: B copies
+       decided at an age of 32,763 units are duplicates and those at 32,770
+       units (past 0x8000) are first copies, and a sweep after the last expiry
+       frees every old entry, with ``CntUniqueA`` 5 and ``CntDuplicateB`` 3
+   * - ``hsr_top_way_choice``
+     - Bench ``hsr_top_wrap``. Five own entries of I in one bucket evicted
+       oldest first by new keys (live eviction unless both copies came back,
+       ``CntUniqueA`` for the one seen on A only), then expired ways reused
+       lowest first, a late copy taking back its own expired way, a free way
+       left by a take-back chosen before expired ways, and the counts of the
+       next sweeper visit
 
 Tests of the corner-case bench
 ------------------------------
@@ -295,6 +332,35 @@ them held.
      - All three taps at line rate over more than 200,000 frames with copies
        up to 100 us apart, the share of duplicates passed and of own frames
        removed
+   * - ``hsr_corner_sweep_adjacent``
+     - A sweeper visit of a bucket whose five entries seen on A only have
+       expired, with a token of the same bucket 4 or 2 cycles before the
+       visit (B end, I end) or 2, 4 or 6 cycles after it (A head, B head,
+       A end): ``CntUniqueA`` rises by exactly 5, the token's key is in way 0
+       and the other ways are free, and the own frame of I comes back as
+       ``OWN``
+   * - ``hsr_corner_config_edge``
+     - ``CTRL`` writes one cycle before, in and one cycle after the SeqNr
+       beat or the ``tap_tlast`` beat: ``ENABLE`` set and cleared,
+       ``CUT_THROUGH`` cleared and ``MODE`` changed while disabled, and
+       ``ENABLE`` set in PRP
+   * - ``hsr_corner_irq_clear``
+     - ``IRQ_STATUS`` clearing writes at every cycle across an ``OVERRUN``,
+       ``READ_DONE``, ``LIVE_EVICT`` and ``FLUSH_DONE`` event. Every event is
+       either still set after the write or was seen on ``irq`` before it, and
+       no write keeps the bit that is later than one that cleared it
+   * - ``hsr_corner_seq_write``
+     - ``SEQ_COUNTER`` writes 6 and 1 cycles before a maintenance slot, with
+       and without a host read in that slot, two writes before one slot, and
+       writes 1 cycle after a slot. The frame from I decided 10 cycles after
+       the slot takes the written value, or the old one when the write came
+       after the slot, and a later frame from I the value that follows
+   * - ``hsr_corner_da_class``
+     - Each of the 48 DA bits flipped in ``01-80-C2-00-00-00`` on A, B and I
+       in HSR and PRP, supervision DAs, two 802.1Q tags and an S-tag in front
+       of the HSR tag, PRP trailers at 19 to 24 octets with and without VLAN
+       and FCS, LanIds other than ``A`` and ``B`` counted as wrong, and
+       HSR-tagged and errored frames from I in PRP
 
 Cover points
 ------------
