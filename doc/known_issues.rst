@@ -149,6 +149,17 @@ HSR/PRP engine
   show which cases the traffic reached, and the monitor checks the RTL
   against the model in each of them, but no cover point watches the RTL
   itself.
+* The HSR/PRP engine interface specification gives the cycle in which the
+  ``ready`` pin rises but not the cycle in which ``STATUS.READY`` follows it.
+  ``STATUS.READY`` reads 0 in the cycle in which ``ready`` rises, while a
+  ``TABLE_CMD`` read is already accepted in that cycle. ``hsr_top_reset_edges``
+  prints that value and checks ``STATUS.READY`` from two cycles later on.
+* The cycle in which an interrupt event reaches ``IRQ_STATUS`` is not
+  visible at the ports. ``hsr_corner_irq_clear`` therefore checks that no
+  event is lost when its bit is cleared next to it and that the outcome
+  changes once over the offsets, but not that the write in exactly the event's
+  cycle keeps the bit. The register checker only counts that case in a cover
+  point.
 
 Transparent-clock engine
 ------------------------
