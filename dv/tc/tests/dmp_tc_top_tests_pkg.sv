@@ -230,6 +230,7 @@ package dmp_tc_top_tests_pkg;
   `include "tc_top_correction_limits.svh"
   `include "tc_top_counters_traffic.svh"
   `include "tc_top_event_timing.svh"
+  `include "tc_top_reset_access.svh"
 
   function automatic dmp_tc_top_test create_test(string name, dmp_tc_env env);
     case (name)
@@ -339,6 +340,10 @@ package dmp_tc_top_tests_pkg;
       end
       "tc_top_event_timing": begin
         tc_top_event_timing test = new(env);
+        return test;
+      end
+      "tc_top_reset_access": begin
+        tc_top_reset_access test = new(env);
         return test;
       end
       default: return null;
