@@ -181,13 +181,22 @@ Transparent-clock engine
   and the record fields. Registers could be shared between the residence and
   the link-delay sum, and this has not been done.
 * The correction stage reads the frame context that the corrector latched at
-  the first beat until cycle a + 7 without a copy of its own. This is safe
-  because a frame that is corrected or recorded has at least 15 beats, so the
-  next frame's first beat comes later. The corrector's microarchitecture note
-  gives the argument, and no assertion checks it.
-* The corrector proofs with free gaps and stalls reach depths 14 to 18,
-  about the first ten beats of a frame. The correctionField and FCS windows
-  are reached only by the tasks that assume a busy switch and a ready MAC.
+  the first beat until cycle a + 7 without a copy of its own. The corrector
+  checker asserts in every transparent-clock testbench that a frame whose
+  correction or transmit record is used had no other frame's first beat
+  accepted before that last read, and the corrector's ``context`` proof shows
+  it without a bound for frames of up to 32 beats. The rule still rests on
+  the frame lengths (15 beats for a correction, 24 for a record). A 15-beat
+  frame has exactly one cycle of margin, so a deeper correction pipeline or
+  delay line would break it, and the assertion and the proof would then
+  fail.
+* The corrector's hold-bound proof with free gaps and stalls (``bound``) is
+  bounded at 21 cycles, because the invariants over the slot ages and the
+  correction pipeline that its induction would need have not been written.
+  Within that depth the followed beat is one of the first 12 beats of a
+  frame, so the bound of a correctionField beat is proved only by
+  ``bound_busy``, which assumes a busy switch and a ready MAC. The count,
+  context, framing and octet proofs hold without a bound.
   The proofs hold the time inputs constant and cover neither a second reset
   nor the discard before the first start bit, which the corrector bench
   checks against the model. The capture-drain proof reaches depth 12, so a

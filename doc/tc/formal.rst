@@ -8,8 +8,10 @@ interface specification sets for the switch, the MAC and the host, and
 checks the outputs with immediate assertions. Yosys reads the RTL with
 ``read_slang`` from ``rtl/tc/dmp_tc.f``, so the proofs always see the RTL of
 the engine's own file list. Every property also runs in simulation as a
-concurrent assertion of the port checkers in ``dv/tc/checkers``, which are
-bound in every transparent-clock testbench.
+concurrent assertion of the checkers in ``dv/tc/checkers``, which are bound
+in every transparent-clock testbench. The corrector harness also reads a few
+of the corrector's internal registers by hierarchical name, for the context
+property and for the helper invariants that let induction close.
 
 Running the proofs
 ------------------
@@ -43,9 +45,11 @@ bit on the first beat of every frame only, and may leave gaps anywhere. The
 configuration struct may change in any cycle. The MAC may stall on any beat
 until it chooses to become ready, and from then on stays ready. Frames are
 at most 24 beats (48 octets) long, which is enough for the correctionField
-and the FCS of every tag layout. ``tod_ns``, ``step_units_epoch_q``, the
-port configuration and ``out_offset`` keep one free value for the whole
-trace, because no property here depends on them.
+and the FCS of every tag layout, and at most 32 beats in the ``context``
+task, which reaches the end of the common header of every tag layout.
+``tod_ns``, ``step_units_epoch_q``, the port configuration and ``out_offset``
+keep one free value for the whole trace, because no property here depends
+on them.
 
 .. list-table::
    :header-rows: 1
@@ -62,17 +66,27 @@ trace, because no property here depends on them.
      - ``no_beat_invented``, ``null_only_after_reset``,
        ``ready_while_room``
      - Full
-   * - ``framing``, ``framing_busy``
+   * - ``context``
+     - A frame whose correction or transmit record is used (its tlast leaves
+       with ``corrector_line_correct_q`` or ``record_pending_q`` set) was
+       computed from its own first-beat context. No other frame's first beat
+       is accepted between the frame's own first beat and edge a + 7, the
+       last at which the correction stage reads the context, and that edge is
+       past when the tlast leaves
+     - ``context_kept_until_last_read``, ``context_reads_done_before_use``,
+       ``first_taken_after_capture``
+     - Full
+   * - ``framing``
      - The followed beat leaves in its place, after exactly the beats that
        came in before it, with its ``tkeep`` and ``tlast``, so no beat is
        lost or duplicated
      - ``beat_framing_kept``
-     - Full, and busy
-   * - ``octets``, ``octets_busy``
+     - Full
+   * - ``octets``
      - Every octet of the followed beat outside the correctionField and FCS
        windows leaves unchanged, and with ``ENABLE`` 0 every octet does
      - ``octets_outside_windows_kept``
-     - Full, and busy
+     - Full
    * - ``bound``, ``bound_busy``
      - Once the MAC is ready and the beats that the hold rule waits for have
        come in (the beat two places on or the tlast when ``FCS_PRESENT`` is
@@ -82,9 +96,58 @@ trace, because no property here depends on them.
      - ``offered_within_bound_when_ready``
      - Full, and busy
 
-The busy tasks add two assumptions: the switch offers a beat in every cycle
-and the MAC is ready in every cycle. They cover the traffic of line rate to
-a greater depth than the full environment allows.
+The ``bound_busy`` task adds two assumptions: the switch offers a beat in
+every cycle and the MAC is ready in every cycle. It covers the traffic of
+line rate to a greater depth than the full environment allows.
+
+The context property holds for the frame in the correction stage, which is
+the last frame whose first beat the MAC took. The stage reads the context
+captured at the first beat in cycles a + 1 to a + 7 (``TX_OFFSET_DELAY`` + 4
+cycles), so a first beat of another frame that is accepted in that window,
+or before the frame's own first beat leaves, overwrites a context still in
+use. A frame that is corrected has at least 15 beats and a frame that is
+recorded at least 24, so no legal frame can meet this. Runts and cut frames
+do overwrite the context of the stage, but their corrections and records are
+never used. The directed test ``tc_corrector_runt_next`` sends cut frames of
+one octet up to 12 octets past the correctionField, each right before and
+after frames that are corrected and recorded, with a ready MAC, with a MAC
+that stalls every first beat for 12 cycles and with a MAC that is ready 60
+percent of the time, and compares every frame with the reference model.
+Lengthening the checker's read window by one cycle still passes that test
+and by two cycles fails it, so the test reaches the frame of 15 beats whose
+next frame starts one cycle after the last read.
+
+Induction
+^^^^^^^^^
+
+The tasks ``count``, ``context``, ``framing`` and ``octets`` are proved
+without a bound, by k-induction of depth 4 with ``smtbmc``. Induction closes
+because the harness asserts helper invariants that tie its own counters to
+the corrector's state, each of them an assertion that is proved along with
+the property:
+
+* The harness's beat count equals the held count of the delay line, which
+  equals the slots in use plus a beat in the output register. The slots in
+  use equal the write index minus the read index, and every held beat has a
+  nonzero ``tkeep``. The abort beat is in the output register until it is
+  taken.
+* The followed beat's slot, or the output register once it moves there,
+  holds its ``tkeep``, ``tlast``, data, enable and FCS flags, and its
+  correctionField flag only inside the window. The two beats behind it
+  carry the tlast that settles its FCS window, and the frame's length is
+  known exactly when its tlast is in.
+* The corrector's walker agrees with the harness's frame walk: the beat
+  index, the VLAN and HSR tags, the EtherType and the header position. A
+  frame is a candidate only if it is enabled and PTP.
+* The first beats held equal the first beats accepted and not yet taken.
+  Every held beat after a tlast is a first beat, and the beats of the input
+  frame in the line equal its index. While the input frame is in the
+  correction stage it has at most 15 beats less the stage's reads left, and
+  a frame marked as corrected or recorded is in the stage with its context
+  kept and the reads done.
+
+The ``count`` and ``framing`` tasks use the first group, ``octets`` the first
+three and ``context`` the first and last.
 
 Capture queue
 -------------
@@ -118,7 +181,7 @@ Results
 
 The run times below were measured with ``FORMAL_JOBS=2 bash dv/formal/run.sh
 'dmp_tc_*'``, the runner of ``make formal``, on a shared eight-core machine,
-two tasks at a time. Every task passed.
+two tasks at a time. Every task passed, and the whole run took 6 min 40 s.
 
 .. list-table::
    :header-rows: 1
@@ -129,58 +192,62 @@ two tasks at a time. Every task passed.
      - Depth
      - Run time
    * - ``dmp_tc_corrector/count``
-     - ``abc pdr``
-     - Unbounded
-     - 87 s
+     - ``smtbmc yices``
+     - Unbounded (k-induction, depth 4)
+     - 12 s
+   * - ``dmp_tc_corrector/context``
+     - ``smtbmc yices``
+     - Unbounded (k-induction, depth 4)
+     - 47 s
    * - ``dmp_tc_corrector/framing``
-     - ``abc bmc3``
-     - 17 cycles
-     - 30 s
-   * - ``dmp_tc_corrector/framing_busy``
-     - ``abc bmc3``
-     - 40 cycles
-     - 39 s
+     - ``smtbmc yices``
+     - Unbounded (k-induction, depth 4)
+     - 14 s
    * - ``dmp_tc_corrector/octets``
-     - ``abc bmc3``
-     - 14 cycles
-     - 45 s
-   * - ``dmp_tc_corrector/octets_busy``
-     - ``abc bmc3``
-     - 34 cycles
-     - 108 s
+     - ``smtbmc yices``
+     - Unbounded (k-induction, depth 4)
+     - 78 s
    * - ``dmp_tc_corrector/bound``
      - ``abc bmc3``
-     - 18 cycles
-     - 101 s
+     - 21 cycles
+     - 315 s
    * - ``dmp_tc_corrector/bound_busy``
      - ``abc bmc3``
      - 40 cycles
-     - 94 s
+     - 69 s
    * - ``dmp_tc_capture``
      - ``smtbmc yices``
      - 12 cycles
-     - 58 s
+     - 82 s
 
-The corrector proofs work on frames of at most 24 beats and the capture
-proof on the full queue of 1,024 records. To check that no assumption makes
-a proof pass vacuously, one assertion of each kind was altered on purpose
-and run once: a line of seven beats (``count``), the tlast compared for
-inequality (``framing``), an octet compared for inequality (``octets_busy``),
-the bound two cycles short (``bound_busy``) and the popped head compared for
-inequality (``dmp_tc_capture``). Each then failed.
+To check that no assumption makes a proof pass vacuously, one assertion of
+each kind was altered on purpose and run once with ``abc bmc3``: the tlast
+compared for inequality (``framing``, failed at step 8), an octet compared for
+inequality with the busy environment (``octets``, failed at step 9), an assertion
+that no used correction or record ever leaves (``context`` with the busy
+environment, failed at step 22) and the read window lengthened to a + 9
+(``context`` with the busy environment, failed at step 22). A line of seven
+beats (``count``), the bound two cycles short (``bound_busy``) and the popped
+head compared for inequality (``dmp_tc_capture``) failed in the same way when
+they were checked on the earlier form of the jobs, in which ``count`` was
+proved with ``abc pdr``.
 
 Limits
 ------
 
-The full-environment tasks of the corrector are bounded at a depth of 14 to
-18 cycles, because the number of ways in which gaps and stalls can fall grows
-too fast for a deeper search within the time budget. At these depths the
-followed beat can be any of the first ten or so beats of a frame, so the
-correctionField and FCS windows are reached only by the busy tasks, at depths
-of 34 and 40 cycles. ``count`` is the only unbounded proof. The proofs do
-not cover a reset after the first one, the discard of beats until a start
-bit, or the values written into the correctionField and the FCS, which the
-corrector testbench compares with the reference model.
+``bound`` is the only corrector task with gaps and stalls that is bounded,
+at 21 cycles. Its induction would need invariants over the ages of the slots
+and the steps of the correction pipeline, which have not been written. Each
+cycle of bounded search took two to three times as long as the one before,
+and depth 21 took 297 s of processor time when run alone. Because the
+bound runs for ``DELAY_CYCLES`` + 1 cycles after the followed beat is free,
+the followed beat is then one of the first 12 beats of a frame, so the bound
+of a correctionField beat, which also waits for the correction, is proved
+only by ``bound_busy``, at 40 cycles with a busy stream and a ready MAC. The ``context`` task limits frames to 32 beats, and longer frames are
+covered by the simulation checker only. The proofs do not cover a reset after
+the first one, the discard of beats until a start bit, or the values written
+into the correctionField and the FCS, which the corrector testbench compares
+with the reference model.
 
 The capture proof is bounded at 12 cycles. Within it, a record offered by
 one of the first sources that the drain visits can reach the head, so the
