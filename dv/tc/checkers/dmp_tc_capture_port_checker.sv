@@ -114,12 +114,13 @@ module dmp_tc_capture_port_checker
         end
       end
 
-      // Let the visited source enter or meet a full queue
+      // Let the visited source enter or meet a full queue. A pop in the same cycle frees its
+      // entry only at the clock edge, so it still counts as held here.
       quiet_q++;
       if (pending_valid_q[visit_q]) begin
         record = pending_q[visit_q];
         pending_valid_q[visit_q] = 1'b0;
-        if (shadow_q.size() >= DEPTH) begin
+        if (shadow_q.size() + int'(popped_q) >= DEPTH) begin
           drops_expected_q++;
         end else begin
           shadow_q.push_back(record);
