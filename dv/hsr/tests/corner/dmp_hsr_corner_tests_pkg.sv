@@ -33,6 +33,7 @@ package dmp_hsr_corner_tests_pkg;
   `include "hsr_corner_irq_clear.svh"
   `include "hsr_corner_da_class.svh"
   `include "hsr_corner_seq_write.svh"
+  `include "hsr_corner_tag_compare.svh"
 
   function automatic dmp_hsr_corner_test create_corner_test(string name, dmp_hsr_env env);
     case (name)
@@ -118,6 +119,10 @@ package dmp_hsr_corner_tests_pkg;
       end
       "hsr_corner_seq_write": begin
         hsr_corner_seq_write test = new(env, name);
+        return test;
+      end
+      "hsr_corner_tag_compare": begin
+        hsr_corner_tag_compare test = new(env, name);
         return test;
       end
       default: return null;
