@@ -355,6 +355,11 @@ them held.
        writes 1 cycle after a slot. The frame from I decided 10 cycles after
        the slot takes the written value, or the old one when the write came
        after the slot, and a later frame from I the value that follows
+   * - ``hsr_corner_tag_compare``
+     - For each of the 54 tag bits, in HSR and in PRP, a key on A and then on
+       B a key of the same bucket whose tag differs in that bit only, which
+       must be a first copy, and the B copy of the first key, which must be a
+       duplicate
    * - ``hsr_corner_da_class``
      - Each of the 48 DA bits flipped in ``01-80-C2-00-00-00`` on A, B and I
        in HSR and PRP, supervision DAs, two 802.1Q tags and an S-tag in front
