@@ -70,9 +70,9 @@ on them.
      - A frame whose correction or transmit record is used (its tlast leaves
        with ``corrector_line_correct_q`` or ``record_pending_q`` set) was
        computed from its own first-beat context. No other frame's first beat
-       is accepted between the frame's own first beat and edge a + 7, the
-       last at which the correction stage reads the context, and that edge is
-       past when the tlast leaves
+       is accepted after the frame's own first beat and before cycle a + 7,
+       the last cycle in which the correction stage reads the context, and
+       that cycle has passed when the tlast leaves
      - ``context_kept_until_last_read``, ``context_reads_done_before_use``,
        ``first_taken_after_capture``
      - Full
@@ -103,12 +103,11 @@ line rate to a greater depth than the full environment allows.
 The context property holds for the frame in the correction stage, which is
 the last frame whose first beat the MAC took. The stage reads the context
 captured at the first beat in cycles a + 1 to a + 7 (``TX_OFFSET_DELAY`` + 4
-cycles), so a first beat of another frame that is accepted in that window,
-or before the frame's own first beat leaves, overwrites a context still in
-use. A frame that is corrected has at least 15 beats and a frame that is
-recorded at least 24, so no legal frame can meet this. Runts and cut frames
-do overwrite the context of the stage, but their corrections and records are
-never used. The directed test ``tc_corrector_runt_next`` sends cut frames of
+cycles), so a first beat of another frame that is accepted before cycle
+a + 7 overwrites a context still in use. A frame that is corrected has at
+least 15 beats and a frame that is recorded at least 24, so no legal frame
+can meet this. Runts and cut frames can overwrite the context of the stage,
+but their corrections and records are never used. The directed test ``tc_corrector_runt_next`` sends cut frames of
 one octet up to 12 octets past the correctionField, each right before and
 after frames that are corrected and recorded, with a ready MAC, with a MAC
 that stalls every first beat for 12 cycles and with a MAC that is ready 60
@@ -130,15 +129,15 @@ the property:
   equals the slots in use plus a beat in the output register. The slots in
   use equal the write index minus the read index, and every held beat has a
   nonzero ``tkeep``. The abort beat is in the output register until it is
-  taken.
-* The followed beat's slot, or the output register once it moves there,
-  holds its ``tkeep``, ``tlast``, data, enable and FCS flags, and its
-  correctionField flag only inside the window. The two beats behind it
-  carry the tlast that settles its FCS window, and the frame's length is
-  known exactly when its tlast is in.
-* The corrector's walker agrees with the harness's frame walk: the beat
-  index, the VLAN and HSR tags, the EtherType and the header position. A
-  frame is a candidate only if it is enabled and PTP.
+  taken. The followed beat's slot, or the output register once it moves
+  there, holds its ``tkeep`` and ``tlast``.
+* The followed beat's slot also holds its data and its enable and FCS
+  flags, and its correctionField flag only inside the window. The two beats
+  behind it carry the tlast that settles its FCS window, and the frame's
+  length is known exactly when its tlast is in. The corrector's walker
+  agrees with the harness's frame walk (the beat index, the VLAN and HSR
+  tags, the EtherType and the header position), and a frame is a candidate
+  only if it is enabled and PTP.
 * The first beats held equal the first beats accepted and not yet taken.
   Every held beat after a tlast is a first beat, and the beats of the input
   frame in the line equal its index. While the input frame is in the
@@ -147,7 +146,7 @@ the property:
   kept and the reads done.
 
 The ``count`` and ``framing`` tasks use the first group, ``octets`` the first
-three and ``context`` the first and last.
+two and ``context`` the first and the last.
 
 Capture queue
 -------------
