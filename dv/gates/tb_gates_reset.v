@@ -15,13 +15,13 @@ module tb_gates_reset;
   reg            psel = 1'b0;
   reg            penable = 1'b0;
   reg            pwrite = 1'b0;
-  reg  [   11:0] paddr = 12'd0;
-  reg  [   31:0] pwdata = 32'd0;
-  reg  [    3:0] pstrb = 4'd0;
-  reg  [    2:0] pprot = 3'd0;
+  reg     [11:0] paddr = 12'd0;
+  reg     [31:0] pwdata = 32'd0;
+  reg     [ 3:0] pstrb = 4'd0;
+  reg     [ 2:0] pprot = 3'd0;
 
   wire           ready;
-  wire [   31:0] prdata;
+  wire    [31:0] prdata;
   wire           pready;
   wire           pslverr;
   wire           irq;
@@ -34,10 +34,10 @@ module tb_gates_reset;
 
   // Expectation for the access cycles of a read
   reg            read_access = 1'b0;
-  reg  [   31:0] read_expected = 32'd0;
+  reg     [31:0] read_expected = 32'd0;
   reg            error_expected = 1'b0;
   reg            read_done = 1'b0;
-  reg  [   31:0] read_value = 32'd0;
+  reg     [31:0] read_value = 32'd0;
   reg            read_error = 1'b0;
 
   // Compare one output with its expected value, four-state
@@ -46,7 +46,8 @@ module tb_gates_reset;
       checks = checks + 1;
       if (actual !== expected) begin
         errors = errors + 1;
-        if (errors <= 20) $display("[%0d] ERROR %0s is %0h, expected %0h", cycle, name, actual, expected);
+        if (errors <= 20)
+          $display("[%0d] ERROR %0s is %0h, expected %0h", cycle, name, actual, expected);
       end
     end
   endtask
@@ -57,7 +58,8 @@ module tb_gates_reset;
       checks = checks + 1;
       if (^actual === 1'bx) begin
         errors = errors + 1;
-        if (errors <= 20) $display("[%0d] ERROR %0s is %0h, expected a known value", cycle, name, actual);
+        if (errors <= 20)
+          $display("[%0d] ERROR %0s is %0h, expected a known value", cycle, name, actual);
       end
     end
   endtask
@@ -99,7 +101,7 @@ module tb_gates_reset;
       check_cycle;
       clk = 1'b1;
       #(HALF_PERIOD);
-      clk = 1'b0;
+      clk   = 1'b0;
       cycle = cycle + 1;
       drive_top;
     end
@@ -128,12 +130,14 @@ module tb_gates_reset;
       if (read_done && read_error) begin
         $display("[%0d] read 0x%03h: 0x%08h with pslverr", cycle - 1, address, read_value);
       end else if (read_done && waits > 0) begin
-        $display("[%0d] read 0x%03h: 0x%08h after %0d wait cycles", cycle - 1, address, read_value, waits);
+        $display("[%0d] read 0x%03h: 0x%08h after %0d wait cycles", cycle - 1, address, read_value,
+                 waits);
       end else if (read_done) begin
         $display("[%0d] read 0x%03h: 0x%08h", cycle - 1, address, read_value);
       end else begin
         errors = errors + 1;
-        $display("[%0d] ERROR read 0x%03h got no pready in %0d cycles", cycle - 1, address, WAIT_LIMIT + 1);
+        $display("[%0d] ERROR read 0x%03h got no pready in %0d cycles", cycle - 1, address,
+                 WAIT_LIMIT + 1);
       end
       psel        = 1'b0;
       penable     = 1'b0;
