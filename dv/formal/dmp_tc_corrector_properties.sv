@@ -128,34 +128,34 @@ module dmp_tc_corrector_properties
 
   // Delay line state that the induction helpers compare with
   localparam int unsigned LINE_INDEX_W = $clog2(DELAY_LINE_BEATS);
-  logic [OCCUPANCY_W-1:0] line_held;
-  logic [OCCUPANCY_W-1:0] line_fill;
-  logic                   line_out_beat;
-  logic [OCCUPANCY_W-1:0] tracked_place;
-  logic [LINE_INDEX_W-1:0] tracked_slot;
-  logic                   tracked_held;
-  logic                   tracked_in_slot;
-  logic                   tracked_in_output;
-  logic [OCCUPANCY_W-1:0] behind;
-  logic [LINE_INDEX_W-1:0] next_slot;
-  logic [LINE_INDEX_W-1:0] after_slot;
-  logic [            3:0] type_index;
+  logic [   OCCUPANCY_W-1:0] line_held;
+  logic [   OCCUPANCY_W-1:0] line_fill;
+  logic                      line_out_beat;
+  logic [   OCCUPANCY_W-1:0] tracked_place;
+  logic [  LINE_INDEX_W-1:0] tracked_slot;
+  logic                      tracked_held;
+  logic                      tracked_in_slot;
+  logic                      tracked_in_output;
+  logic [   OCCUPANCY_W-1:0] behind;
+  logic [  LINE_INDEX_W-1:0] next_slot;
+  logic [  LINE_INDEX_W-1:0] after_slot;
+  logic [               3:0] type_index;
 
   // First-beat context of the frame in the correction stage
-  logic                   out_frame_q;
-  logic                   first_taken;
-  logic                   context_write;
-  logic                   result_used;
-  logic [OCCUPANCY_W-1:0] starts_waiting_q;
-  logic [            3:0] reads_left_q;
-  logic                   context_overwritten_q;
-  logic                   input_in_stage;
-  logic                   result_kept;
+  logic                      out_frame_q;
+  logic                      first_taken;
+  logic                      context_write;
+  logic                      result_used;
+  logic [   OCCUPANCY_W-1:0] starts_waiting_q;
+  logic [               3:0] reads_left_q;
+  logic                      context_overwritten_q;
+  logic                      input_in_stage;
+  logic                      result_kept;
   logic [DELAY_LINE_BEATS:0] place_held;
   logic [DELAY_LINE_BEATS:0] place_first;
   logic [DELAY_LINE_BEATS:0] place_last;
-  logic [OCCUPANCY_W-1:0] firsts_held;
-  logic [OCCUPANCY_W-1:0] input_place;
+  logic [   OCCUPANCY_W-1:0] firsts_held;
+  logic [   OCCUPANCY_W-1:0] input_place;
 
   always_ff @(posedge clk) started_q <= 1'b1;
 
@@ -361,7 +361,7 @@ module dmp_tc_corrector_properties
   end
 
   // Follow the context from its capture to the correction stage's last read in cycle a + 7
-  assign first_taken   = leaving && !out_frame_q;
+  assign first_taken = leaving && !out_frame_q;
   assign context_write = accepted && in_sideband.start;
   assign result_used   = leaving && out_tlast &&
       (u_corrector.corrector_line_correct_q || u_corrector.record_pending_q);
@@ -371,7 +371,7 @@ module dmp_tc_corrector_properties
   // Framing flags of the held beats in order, the output register first
   always_comb begin
     logic [LINE_INDEX_W-1:0] slot;
-    logic [OCCUPANCY_W-1:0]  fill_place;
+    logic [ OCCUPANCY_W-1:0] fill_place;
     place_held  = '0;
     place_first = '0;
     place_last  = '0;
@@ -429,12 +429,12 @@ module dmp_tc_corrector_properties
   assign tracked_place = ahead_q - OCCUPANCY_W'(line_out_beat);
   assign tracked_slot = u_corrector.u_delay_line.read_index_q + tracked_place[LINE_INDEX_W-1:0];
 
-  assign tracked_held      = tracked_q && !out_seen_q;
+  assign tracked_held = tracked_q && !out_seen_q;
   assign tracked_in_output = tracked_held && ahead_q == '0 && line_out_beat;
-  assign tracked_in_slot   = tracked_held && !tracked_in_output;
-  assign behind            = occupancy_q - ahead_q - 1'b1;
-  assign next_slot         = tracked_slot + 1'b1;
-  assign after_slot        = tracked_slot + 2'd2;
+  assign tracked_in_slot = tracked_held && !tracked_in_output;
+  assign behind = occupancy_q - ahead_q - 1'b1;
+  assign next_slot = tracked_slot + 1'b1;
+  assign after_slot = tracked_slot + 2'd2;
   assign type_index        = 4'd6 + (u_corrector.u_walker.vlan_q ? 4'd2 : 4'd0) +
       (u_corrector.u_walker.hsr_q ? 4'd3 : 4'd0);
 
@@ -470,7 +470,8 @@ module dmp_tc_corrector_properties
         assert (tracked_header_q inside {6'd0, 6'd14, 6'd18, 6'd20, 6'd24});
         assert (tracked_keep_q == 2'b11 || (tracked_keep_q == 2'b01 && tracked_last_q));
         if (tracked_last_q) begin
-          assert (length_q == (INDEX_W + 2)'({tracked_index_q, 1'b0}) + keep_octets(tracked_keep_q));
+          assert (length_q ==
+                  (INDEX_W + 2)'({tracked_index_q, 1'b0}) + keep_octets(tracked_keep_q));
         end else if (length_known_q) begin
           assert (length_q >= (INDEX_W + 2)'({tracked_index_q, 1'b0}) + (INDEX_W + 2)'(3));
         end
@@ -496,7 +497,9 @@ module dmp_tc_corrector_properties
           end else if (u_corrector.u_delay_line.slot_q[next_slot].last) begin
             assert (length_known_q);
             assert (length_q == (INDEX_W + 2)'({tracked_index_q, 1'b0}) + (INDEX_W + 2)'(2) +
-                keep_octets(u_corrector.u_delay_line.slot_q[next_slot].keep));
+                keep_octets(
+                u_corrector.u_delay_line.slot_q[next_slot].keep
+            ));
           end else if (behind == OCCUPANCY_W'(1)) begin
             assert (tracked_open_q && in_index_q == tracked_index_q + INDEX_W'(2));
           end else begin
@@ -504,7 +507,9 @@ module dmp_tc_corrector_properties
             if (u_corrector.u_delay_line.slot_q[after_slot].last) begin
               assert (length_known_q);
               assert (length_q == (INDEX_W + 2)'({tracked_index_q, 1'b0}) + (INDEX_W + 2)'(4) +
-                  keep_octets(u_corrector.u_delay_line.slot_q[after_slot].keep));
+                  keep_octets(
+                  u_corrector.u_delay_line.slot_q[after_slot].keep
+              ));
             end
           end
         end

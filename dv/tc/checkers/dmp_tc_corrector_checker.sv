@@ -98,7 +98,7 @@ module dmp_tc_corrector_checker
 
   // Follow the context from its capture to the last read
   assign context_write = beat_keep && in_start;
-  assign result_used   = line_corrector_last_taken && (corrector_line_correct_q || record_pending_q);
+  assign result_used = line_corrector_last_taken && (corrector_line_correct_q || record_pending_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,28 +207,28 @@ endmodule
 bind dmp_tc_corrector dmp_tc_corrector_checker #(
     .LINE_BEATS(LINE_BEATS)
 ) u_corrector_checker (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .in_tvalid                (in_tvalid),
-    .in_tready                (in_tready),
-    .in_tdata                 (in_tdata),
-    .in_tkeep                 (in_tkeep),
-    .in_tlast                 (in_tlast),
-    .in_start                 (in_sideband.start),
-    .in_synced_q              (in_synced_q),
-    .beat_keep                (beat_keep),
-    .beat_enable              (beat_enable),
-    .drop_last                (drop_last),
-    .out_tvalid               (out_tvalid),
-    .out_tready               (out_tready),
-    .out_tdata                (out_tdata),
-    .out_tkeep                (out_tkeep),
-    .out_tlast                (out_tlast),
-    .out_tuser                (out_tuser),
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .in_tvalid                 (in_tvalid),
+    .in_tready                 (in_tready),
+    .in_tdata                  (in_tdata),
+    .in_tkeep                  (in_tkeep),
+    .in_tlast                  (in_tlast),
+    .in_start                  (in_sideband.start),
+    .in_synced_q               (in_synced_q),
+    .beat_keep                 (beat_keep),
+    .beat_enable               (beat_enable),
+    .drop_last                 (drop_last),
+    .out_tvalid                (out_tvalid),
+    .out_tready                (out_tready),
+    .out_tdata                 (out_tdata),
+    .out_tkeep                 (out_tkeep),
+    .out_tlast                 (out_tlast),
+    .out_tuser                 (out_tuser),
     .line_corrector_first_taken(line_corrector_first_taken),
-    .line_corrector_last_taken(line_corrector_last_taken),
-    .corrector_line_correct_q(corrector_line_correct_q),
-    .record_pending_q(record_pending_q),
-    .corrector_queue_valid    (corrector_queue_valid),
-    .corrector_regs_events    (corrector_regs_events)
+    .line_corrector_last_taken (line_corrector_last_taken),
+    .corrector_line_correct_q  (corrector_line_correct_q),
+    .record_pending_q          (record_pending_q),
+    .corrector_queue_valid     (corrector_queue_valid),
+    .corrector_regs_events     (corrector_regs_events)
 );

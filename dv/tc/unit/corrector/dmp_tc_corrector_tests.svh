@@ -551,12 +551,12 @@ endtask
 
 // Short frames right before and after frames whose correction or record is used
 task automatic test_runt_next();
-  dmp_tc_unit_frame frame;
-  dmp_tc_frame      message;
-  dmp_tc_walk_t     walk;
-  int               first_stalls  [3] = '{0, 12, 0};
-  int               ready_percents[3] = '{100, 100, 60};
-  int               used_frames;
+  dmp_tc_frame  message;
+  dmp_tc_walk_t walk;
+  int           first_stalls  [3] = '{0, 12, 0};
+  int           ready_percents[3] = '{100, 100, 60};
+  int           used_frames;
+  string        label;
   used_frames = 0;
   for (int fcs = 1; fcs >= 0; fcs--) begin
     wait_idle();
@@ -574,26 +574,26 @@ task automatic test_runt_next();
       for (int length = 1; length <= walk.correction_offset + 12; length++) begin
         message = ptp_message(EVENT_TYPES[length%4], 1'b0, 1'b0);
         message.truncate = length;
-        send(unit_frame(message.octets(), switch_sideband(length % NUM_PORTS, 7_000), $sformatf(
-                        "cut at %0d fcs %0d round %0d", length, fcs, round)));
+        label = $sformatf("cut at %0d fcs %0d round %0d", length, fcs, round);
+        send(unit_frame(message.octets(), switch_sideband(length % NUM_PORTS, 7_000), label));
 
         message = padded_message(MSG_SYNC, 1'b0, 1'b0, length[0]);
-        send(unit_frame(message.octets(), switch_sideband((length + 1) % NUM_PORTS, 7_000),
-                        $sformatf("corrected after cut %0d", length)));
+        label   = $sformatf("corrected after cut %0d", length);
+        send(unit_frame(message.octets(), switch_sideband((length + 1) % NUM_PORTS, 7_000), label));
 
         message = ptp_message(MSG_SYNC, 1'b0, 1'b0);
         message.truncate = length;
-        send(unit_frame(message.octets(), host_sideband(1'b1, 1'b1, 2_000), $sformatf(
-                        "host cut at %0d", length)));
+        label = $sformatf("host cut at %0d", length);
+        send(unit_frame(message.octets(), host_sideband(1'b1, 1'b1, 2_000), label));
 
         message = ptp_message(EVENT_TYPES[(length+1)%4], 1'b0, 1'b0);
         message.truncate = length;
-        send(unit_frame(message.octets(), switch_sideband(length % NUM_PORTS, 7_000), $sformatf(
-                        "second cut at %0d", length)));
+        label = $sformatf("second cut at %0d", length);
+        send(unit_frame(message.octets(), switch_sideband(length % NUM_PORTS, 7_000), label));
 
         message = padded_message(MSG_DELAY_REQ, 1'b0, 1'b0, length[1]);
-        send(unit_frame(message.octets(), host_sideband(1'b1, 1'b1, 3_000), $sformatf(
-                        "recorded after cut %0d", length)));
+        label   = $sformatf("recorded after cut %0d", length);
+        send(unit_frame(message.octets(), host_sideband(1'b1, 1'b1, 3_000), label));
         used_frames += 2;
         while (send_q.size() > 4) @(posedge clk);
       end
