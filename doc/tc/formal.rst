@@ -107,11 +107,12 @@ cycles), so a first beat of another frame that is accepted before cycle
 a + 7 overwrites a context still in use. A frame that is corrected has at
 least 15 beats and a frame that is recorded at least 24, so no legal frame
 can meet this. Runts and cut frames can overwrite the context of the stage,
-but their corrections and records are never used. The directed test ``tc_corrector_runt_next`` sends cut frames of
-one octet up to 12 octets past the correctionField, each right before and
-after frames that are corrected and recorded, with a ready MAC, with a MAC
-that stalls every first beat for 12 cycles and with a MAC that is ready 60
-percent of the time, and compares every frame with the reference model.
+but their corrections and records are never used. The directed test
+``tc_corrector_runt_next`` sends cut frames of one octet up to 12 octets past
+the correctionField, each right before and after frames that are corrected
+and recorded, with a ready MAC, with a MAC that stalls every first beat for
+12 cycles and with a MAC that is ready 60 percent of the time, and compares
+every frame with the reference model.
 Lengthening the checker's read window by one cycle still passes that test
 and by two cycles fails it, so the test reaches the frame of 15 beats whose
 next frame starts one cycle after the last read.
@@ -173,7 +174,9 @@ well-formed traffic does, and the host pops at most every third cycle. Every
 record but the followed one is zero, so that the followed record can only be
 told from the others by its place. The simulation checker
 ``dmp_tc_capture_port_checker`` checks the same drain for every record,
-including the drops of a full queue and of a busy source.
+including the drops of a full queue and of a busy source. Like the reference
+model, it counts a record that is popped in the cycle in which another one
+meets a full queue as still held, so the newcomer is dropped.
 
 Results
 -------
@@ -221,10 +224,10 @@ two tasks at a time. Every task passed, and the whole run took 6 min 40 s.
 
 To check that no assumption makes a proof pass vacuously, one assertion of
 each kind was altered on purpose and run once with ``abc bmc3``: the tlast
-compared for inequality (``framing``, failed at step 8), an octet compared for
-inequality with the busy environment (``octets``, failed at step 9), an assertion
-that no used correction or record ever leaves (``context`` with the busy
-environment, failed at step 22) and the read window lengthened to a + 9
+compared for inequality (``framing``, failed at step 8), an octet compared
+for inequality with the busy environment (``octets``, failed at step 9), an
+assertion that no used correction or record ever leaves (``context`` with the
+busy environment, failed at step 22) and the read window lengthened to a + 9
 (``context`` with the busy environment, failed at step 22). A line of seven
 beats (``count``), the bound two cycles short (``bound_busy``) and the popped
 head compared for inequality (``dmp_tc_capture``) failed in the same way when
@@ -238,12 +241,13 @@ Limits
 at 21 cycles. Its induction would need invariants over the ages of the slots
 and the steps of the correction pipeline, which have not been written. Each
 cycle of bounded search took two to three times as long as the one before,
-and depth 21 took 297 s of processor time when run alone. Because the
-bound runs for ``DELAY_CYCLES`` + 1 cycles after the followed beat is free,
-the followed beat is then one of the first 12 beats of a frame, so the bound
-of a correctionField beat, which also waits for the correction, is proved
-only by ``bound_busy``, at 40 cycles with a busy stream and a ready MAC. The ``context`` task limits frames to 32 beats, and longer frames are
-covered by the simulation checker only. The proofs do not cover a reset after
+and the search to depth 21 took 297 s of solver time. Because the bound runs
+for ``DELAY_CYCLES`` + 1 cycles after the followed beat is free, the followed
+beat is then one of the first 12 beats of a frame, so the bound of a
+correctionField beat, which also waits for the correction, is proved only by
+``bound_busy``, at 40 cycles with a busy stream and a ready MAC. The
+``context`` task limits frames to 32 beats, and longer frames are covered by
+the simulation checker only. The proofs do not cover a reset after
 the first one, the discard of beats until a start bit, or the values written
 into the correctionField and the FCS, which the corrector testbench compares
 with the reference model.
