@@ -144,11 +144,20 @@ HSR/PRP engine
   reduced table size into 3,856 partitions, about three hours of proofs.
   ``make mutants MUTANT_PROOFS=1`` runs them. The proofs of ``m040`` and
   ``m057`` take a few minutes each.
-* The HSR/PRP cover points are sampled at the end of each top-level and
-  corner-case test from the events that the reference model counted. They
-  show which cases the traffic reached, and the monitor checks the RTL
-  against the model in each of them, but no cover point watches the RTL
-  itself.
+* Two bins of the HSR/PRP cover points in the bound checkers were hit by no
+  test of the six HSR/PRP lists, so ``make coverage`` fails on this block
+  until a test reaches them. ``hsr_reset_cg.state_cp.in_synchronizer`` needs
+  ``rst_n`` to fall again within two cycles of its release, while the reset
+  synchronizer still holds the core. ``hsr_scheduler_cg.all_pending_cp``
+  needs head descriptors of A and B and end descriptors of A, B and I
+  waiting for their slots at the same time.
+* Four table cases are reached only by the table benches, which drive tokens
+  into ``dmp_hsr_dup_table`` directly, and by no test at the ports: the reuse
+  of an expired way whose entry was not seen on one LAN only
+  (``hsr_lookup_cg.expired_reuse_cp.uncounted``), an insert by an end token
+  of A into an expired way, a host read during a flush, which the registers
+  refuse, and a hit on an entry stamped before the wrap of the age stamp
+  (``hsr_table_wrap`` only).
 * The HSR/PRP engine interface specification gives the cycle in which the
   ``ready`` pin rises but not the cycle in which ``STATUS.READY`` follows it.
   ``STATUS.READY`` reads 0 in the cycle in which ``ready`` rises, while a

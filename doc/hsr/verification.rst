@@ -370,9 +370,136 @@ them held.
 Cover points
 ------------
 
-The model counts the cover points below and the environment prints them at the
-end of every test, with the errors of the test summed by what failed. A test
-fails when a cover point that it requires was not hit.
+The cover points that watch the RTL are covergroups in the checkers of
+``dv/hsr/checkers/``. The top-level and corner-case benches bind every
+checker into ``dmp_hsr_top``, and the parser and table benches bind the
+checker of their unit, so the unit tests count toward the same bins. A
+covergroup is sampled on every rising clock edge out of reset, except
+``hsr_reset_cg``, which looks at the state of the cycle before ``rst_n``
+fell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Covergroup
+     - Bins
+   * - ``hsr_parser_cg``
+     - Per port: a head descriptor lost to the tap rule (A, B), an end
+       descriptor lost (A, B, I), both lost on one beat (A, B), the end
+       descriptor of a frame whose head descriptor was lost (A, B), a head
+       and an end descriptor from one beat (A, B), a first beat in the cycle
+       in which ``ready`` rises and a first beat before it (A, B, I)
+   * - ``hsr_scheduler_cg``
+     - Tokens of each frame kind crossed with a slot wait of 0, 1 to 10 and
+       11 cycles, a head descriptor overtaken by the end token of its frame
+       (A, B), a host read taken in its maintenance slot and one that leaves
+       the slot to the sweeper because the slot before carried a read, a
+       head or end descriptor captured in the cycle in which the one before
+       leaves, and all five frame descriptors pending at once
+   * - ``hsr_lookup_cg``
+     - The lookup outcome (hit, insert into a free way, into an expired way,
+       by eviction) crossed with the token kind and with the mode, eviction
+       of a complete entry, of a live entry and of a live entry seen on one
+       LAN, reuse of an expired way with and without a unique count,
+       ``DUPLICATE`` results of each ring port by mode and cut-through, the
+       multi, duplicate, wrong-LAN and own events of each ring port, each
+       take-back outcome (entry freed, flags cleared, key found in another
+       way than the head token's, no entry), good end tokens that miss
+       their head token's entry or decide the forward themselves (without
+       cut-through, after a disabled head token, without a head token), an
+       end verdict that forwards without delivering, two tokens of one key
+       in adjacent slots (A head and B head, B head and A end, A end and B
+       end), and the forwarded write-back seen by each token kind
+   * - ``hsr_maintenance_cg``
+     - Sweeps that free no, one, several or all five entries and that count
+       one, several or five entries seen on one LAN only, host reads of a
+       bucket not written in the period, written earlier in the period,
+       written by the token just before and read during a flush, a token of
+       the bucket just after its host read, a token decided during a flush,
+       a write-back dropped by the flush, a matching entry exactly at
+       ``FORGET_TIME`` and one unit younger, a copy after its entry expired,
+       a lookup with ``FORGET_TIME`` 0, the wrap of the age stamp, the expiry
+       limit above and below the stamp, a hit on an entry stamped before the
+       wrap, the SeqNr counter wrapping and a written SeqNr loaded
+   * - ``hsr_verdict_port_cg``
+     - Every reason that each verdict port can give, a head verdict that
+       forwards on A, on B and on both in one cycle, the end route on A and
+       B (none, deliver, forward, both), an end verdict of I to the ring with
+       and without edit, a head and an end verdict in one cycle, and two and
+       three end verdicts in one cycle
+   * - ``hsr_counter_cg``
+     - A count lost to ``COUNT_CLEAR``, a unique count of one and of several
+       entries, a live eviction counted, an overrun counted on each port
+   * - ``hsr_apb_cg``
+     - Reads and writes with and without ``pslverr``, each of the 17 reasons
+       for ``pslverr`` (unlisted and misaligned offset, read-only register,
+       partial strobe, ``CTRL`` locked field and ``ENABLE`` during a flush,
+       ``FORGET_TIME`` range, ``SEQ_COUNTER`` while enabled, ``TABLE_CMD``
+       with neither or both commands, ``READ`` before ``ready``, during a read
+       and during a flush, ``FLUSH`` before ``ready``, while enabled, during a
+       flush and during a read), an access in the first cycle out of reset, a
+       flush started, read data returned, a ``SEQ_COUNTER`` write passed on
+       and a counter clear
+   * - ``hsr_irq_cg``
+     - Each ``IRQ_STATUS`` source set, an event in the cycle of a write that
+       clears its bit, and ``irq`` low and high
+   * - ``hsr_reset_cg``
+     - ``rst_n`` falling in the reset synchronizer, during initialization and
+       while ready, while ready with and without frames in flight, during a
+       flush, with a host read pending and in an APB transfer, and tap beats
+       ignored in reset
+
+You check the bins of this block from the coverage data of the six HSR/PRP
+lists. Run each list with ``--coverage`` into one build folder, then merge the
+data and check this block alone::
+
+   for bench in hsr_top hsr_corner hsr_top_wrap hsr_table hsr_table_wrap hsr_parser; do
+     DMP_BUILD=build/hsr python3 dv/run_tests.py --coverage --bench $bench
+   done
+   verilator_coverage --write build/hsr/coverage/merged.dat build/hsr/coverage/tests/*.dat
+   verilator_coverage --write-info build/hsr/coverage/merged.info build/hsr/coverage/merged.dat
+   python3 dv/coverage_check.py --info build/hsr/coverage/merged.info \
+     --data build/hsr/coverage/merged.dat --exclusions dv/coverage_exclusions.txt \
+     --block "HSR/PRP engine"
+
+The figures below come from these commands, run one list at a time on the 71
+tests of the six lists, all of which passed. The checkers hold 247 bins, and
+245 of them were hit. The table gives the bins that each list hits alone. The
+table and parser benches bind only the checker of their unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - List
+     - Bins hit
+   * - ``hsr_top``
+     - 229 of 247
+   * - ``hsr_corner``
+     - 193 of 247
+   * - ``hsr_top_wrap``
+     - 100 of 247
+   * - ``hsr_table``
+     - 96 of the 102 bins of ``hsr_lookup_cg`` and ``hsr_maintenance_cg``
+   * - ``hsr_table_wrap``
+     - 87 of 102
+   * - ``hsr_parser``
+     - 17 of the 17 bins of ``hsr_parser_cg``
+
+The two bins that no test reached, and the bins that only the table benches
+reach, are listed in the known issues. A host read during a flush can be
+reached in the table bench only, because ``TABLE_CMD`` refuses a read while a
+flush runs and a flush while a read runs.
+
+The model counts cover points of its own, and the environment prints them at
+the end of every test, with the errors of the test summed by what failed. The
+class ``dmp_hsr_coverage`` samples them at the end of every top-level and
+corner-case test into the covergroups ``hsr_verdict_cg``, ``hsr_slot_cg``,
+``hsr_table_cg``, ``hsr_take_back_cg``, ``hsr_end_token_cg``,
+``hsr_overrun_cg`` and ``hsr_host_cg``. They show which cases the traffic
+reached as the model decided them, and all 62 of their bins were hit in the
+run above. A test fails when a model cover point that it requires was not hit.
 
 .. list-table::
    :header-rows: 1
