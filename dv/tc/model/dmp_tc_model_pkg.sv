@@ -315,6 +315,7 @@ package dmp_tc_model_pkg;
         MSG_SYNC, MSG_DELAY_REQ, MSG_FOLLOW_UP: return 10;
         MSG_PDELAY_REQ, MSG_PDELAY_RESP, MSG_DELAY_RESP, MSG_PDELAY_RESP_FOLLOW_UP: return 20;
         MSG_ANNOUNCE: return 30;
+        MSG_MANAGEMENT: return 20;
         default: return 10;
       endcase
     endfunction
@@ -356,7 +357,8 @@ package dmp_tc_model_pkg;
       result.push_back(ethertype[7:0]);
       if (ptp) add_header(result);
       foreach (payload[i]) result.push_back(payload[i]);
-      while (result.size() < min_length - (fcs ? FCS_OCTETS : 0)) result.push_back(8'h00);
+      // Pad in signed arithmetic, because FCS_OCTETS is unsigned and min_length may be below it
+      while (result.size() < min_length - (fcs ? int'(FCS_OCTETS) : 0)) result.push_back(8'h00);
       if (truncate >= 0) while (result.size() > truncate) void'(result.pop_back());
       if (fcs) begin
         result = append_fcs(result);

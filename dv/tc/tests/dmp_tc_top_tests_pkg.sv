@@ -231,6 +231,7 @@ package dmp_tc_top_tests_pkg;
   `include "tc_top_counters_traffic.svh"
   `include "tc_top_event_timing.svh"
   `include "tc_top_reset_access.svh"
+  `include "tc_top_message_types.svh"
 
   function automatic dmp_tc_top_test create_test(string name, dmp_tc_env env);
     case (name)
@@ -344,6 +345,10 @@ package dmp_tc_top_tests_pkg;
       end
       "tc_top_reset_access": begin
         tc_top_reset_access test = new(env);
+        return test;
+      end
+      "tc_top_message_types": begin
+        tc_top_message_types test = new(env);
         return test;
       end
       default: return null;
