@@ -10,7 +10,14 @@ failing the regression.
 Failing tests
 -------------
 
-No test is known to fail.
+* ``tc_top/tc_top_event_timing``: the transparent-clock frame counters show a
+  frame two cycles after its tlast beat leaves, not by the cycle after it,
+  and ``irq`` rises in the first cycle in which a read shows a new sticky
+  ``INT_STATUS`` bit, one cycle early.
+* ``tc_top/tc_top_counters_traffic``: frame counters read under traffic fall
+  below the model's bound by the same two-cycle lag, and the capture port
+  checker stops the run on a pop and an entry next to each other at a full
+  queue, where every record read and ``CAPTURE_DROP_COUNT`` equal the model's.
 
 Targets and sign-off steps
 --------------------------
@@ -214,11 +221,17 @@ Transparent-clock engine
   count once. Every record belongs to a frame of at least 24 beats, so this
   cannot happen, and the capture queue checker asserts it.
 * The corrector bench drives one port and changes the epoch only while the
-  MAC stalls. The top bench reads counters while traffic is quiet, checks
-  ``irq`` only in cycles in which the model knows ``INT_STATUS``, turns the
+  MAC stalls. The top bench reads counters under traffic only in
+  ``tc_top_counters_traffic`` and within the model's bounds, checks ``irq``
+  only in cycles in which the model knows ``INT_STATUS`` (and, in
+  ``tc_top_event_timing``, in the cycle after a read of it), turns the
   wire-time check off across time steps and with a drifting ``tod_ns``, and
   does not compare with tshark the few PTP messages cut short of their
   messageLength.
+* The model's bounds for a frame counter and for ``INT_STATUS.SATURATED`` and
+  ``DAMAGED`` open at the frame's first beat on ``tx_in``, because the
+  interface specification gives only the latest cycle. With frames that
+  overlap on a port a read under traffic is therefore checked loosely.
 * The register blocks of the three blocks repeat the same APB decode, because
   each block builds alone from its own file list and shares only the RAM
   wrappers and the reset synchronizer.
