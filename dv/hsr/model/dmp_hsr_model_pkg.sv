@@ -310,6 +310,7 @@ package dmp_hsr_model_pkg;
     longint sweep_visits;
     bit flush_active;
     longint flush_cycle;
+    bit flush_written_now;
 
     // Host table read and the maintenance slot that carries it
     bit read_pending;
@@ -549,6 +550,12 @@ package dmp_hsr_model_pkg;
       reset_input(cycle, sample.rst_n);
       if (in_reset) return;
       take_sequence_write(cycle);
+
+      // A token in the slot of an accepted FLUSH write is decided two cycles later, inside
+      // the flush, so it is handled as disabled
+      flush_written_now = sample.psel && sample.penable && sample.pready && sample.pwrite &&
+          !sample.pslverr && sample.paddr == REG_TABLE_CMD && sample.pwdata[17] &&
+          !sample.pwdata[16];
       decide_tokens(cycle);
       if (flush_active && cycle >= flush_cycle + FLUSH_CYCLES) begin
         flush_active = 1'b0;
@@ -664,6 +671,10 @@ package dmp_hsr_model_pkg;
         else end_token(cycle, token.frame);
       end
       if (is_maint_slot(cycle)) maintenance(cycle);
+    endfunction
+
+    function bit token_flushing(longint cycle);
+      return flushing(cycle) || flush_written_now;
     endfunction
 
     function bit flushing(longint cycle);
@@ -786,7 +797,7 @@ package dmp_hsr_model_pkg;
       dmp_hsr_flags_t updated;
       bit from_a = frame.port == PORT_A;
       frame.head_done = 1'b1;
-      if (!frame.head_config.enable || flushing(cycle)) begin
+      if (!frame.head_config.enable || token_flushing(cycle)) begin
         expect_head(cycle, frame, 1'b0, REASON_DISABLED);
         return;
       end
@@ -880,7 +891,7 @@ package dmp_hsr_model_pkg;
       if (frame.port != PORT_I)
         decided(cycle, frame.port == PORT_A ? KIND_A_END : KIND_B_END, int'(dmp_hsr_bucket(
                 frame.sa, seq)), {frame.sa, seq[SEQ_W-1:BUCKET_W]});
-      if (!frame.end_config.enable || flushing(cycle)) begin
+      if (!frame.end_config.enable || token_flushing(cycle)) begin
         expect_end(cycle, frame, '0, EDIT_NONE, REASON_DISABLED, own_seq(frame, prp));
         return;
       end
