@@ -34,6 +34,7 @@ package dmp_hsr_corner_tests_pkg;
   `include "hsr_corner_da_class.svh"
   `include "hsr_corner_seq_write.svh"
   `include "hsr_corner_tag_compare.svh"
+  `include "hsr_corner_flush_edge.svh"
 
   function automatic dmp_hsr_corner_test create_corner_test(string name, dmp_hsr_env env);
     case (name)
@@ -123,6 +124,10 @@ package dmp_hsr_corner_tests_pkg;
       end
       "hsr_corner_tag_compare": begin
         hsr_corner_tag_compare test = new(env, name);
+        return test;
+      end
+      "hsr_corner_flush_edge": begin
+        hsr_corner_flush_edge test = new(env, name);
         return test;
       end
       default: return null;

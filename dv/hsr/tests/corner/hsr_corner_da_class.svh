@@ -144,7 +144,8 @@ class hsr_corner_da_class extends dmp_hsr_corner_test;
     foreach (limits[i]) begin
       dmp_hsr_tap_job job;
       string what = $sformatf("PRP frame of %0d octets%s%s with LSDU size %0d", limits[i].n,
-                              limits[i].vlan ? ", VLAN" : "", with_fcs ? ", FCS" : "",
+                              limits[i].vlan ? string'(", VLAN") : string'(""),
+                              with_fcs ? string'(", FCS") : string'(""),
                               limits[i].lsdu_size);
       job = env.send(PORT_A, trailer_frame(node(170), 16'(next_seq++), limits[i].n,
                                            limits[i].vlan, limits[i].lsdu_size));
@@ -152,7 +153,8 @@ class hsr_corner_da_class extends dmp_hsr_corner_test;
       expect_end(what, PORT_A, job, 3'b100, limits[i].good ? REASON_ACCEPT : REASON_NO_TRAILER);
     end
     fcs = 1'b0;
-    progress($sformatf("PRP trailer limits checked%s", with_fcs ? " with the FCS on the tap" : ""));
+    progress($sformatf("PRP trailer limits checked%s",
+                       with_fcs ? string'(" with the FCS on the tap") : string'("")));
   endtask
 
   // Good trailers with every kind of LanId
