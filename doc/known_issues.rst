@@ -152,7 +152,7 @@ HSR/PRP engine
   ``make mutants MUTANT_PROOFS=1`` runs them. The proofs of ``m040`` and
   ``m057`` take a few minutes each.
 * Two bins of the HSR/PRP cover points in the bound checkers were hit by no
-  test of the six HSR/PRP lists, so ``make coverage`` fails on this block
+  test of the five HSR/PRP lists, so ``make coverage`` fails on this block
   until a test reaches them. ``hsr_reset_cg.state_cp.in_synchronizer`` needs
   ``rst_n`` to fall again within two cycles of its release, while the reset
   synchronizer still holds the core. ``hsr_scheduler_cg.all_pending_cp``

@@ -451,8 +451,9 @@ fell.
        ignored in reset
 
 You check the bins of this block from the coverage data of the six HSR/PRP
-lists. Run each list with ``--coverage`` into one build folder, then merge the
-data and check this block alone::
+benches, which run the tests of the five HSR/PRP lists. Run each bench with
+``--coverage`` into one build folder, then merge the data and check this block
+alone::
 
    for bench in hsr_top hsr_corner hsr_top_wrap hsr_table hsr_table_wrap hsr_parser; do
      DMP_BUILD=build/hsr python3 dv/run_tests.py --coverage --bench $bench
@@ -463,16 +464,16 @@ data and check this block alone::
      --data build/hsr/coverage/merged.dat --exclusions dv/coverage_exclusions.txt \
      --block "HSR/PRP engine"
 
-The figures below come from these commands, run one list at a time on the 71
-tests of the six lists, all of which passed. The checkers hold 247 bins, and
-245 of them were hit. The table gives the bins that each list hits alone. The
+The figures below come from these commands, run one bench at a time on the 71
+tests of the five lists, all of which passed. The checkers hold 247 bins, and
+245 of them were hit. The table gives the bins that each bench hits alone. The
 table and parser benches bind only the checker of their unit.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - List
+   * - Bench
      - Bins hit
    * - ``hsr_top``
      - 229 of 247
