@@ -126,6 +126,12 @@ specification, and none of them has been seen to disagree with the RTL.
    * - With ``FCS_PRESENT`` set, whether FCS octets count as arrived for the
        six DA octets and for the HSR EtherType at octet 13 + V
      - They count, because header fields are read from the octets on the tap
+   * - A token whose slot is the cycle of an accepted ``FLUSH`` write
+     - Handled as disabled, because it is decided two cycles after the
+       write, when the flush has taken the SRAM. A token in the slot before
+       the write is decided normally. The specification does not give the
+       cycle in which a flush takes the SRAM, and an earlier model that
+       decided the token in the write's slot normally disagreed with the RTL.
 
 Tests of the top-level bench
 ----------------------------
@@ -360,6 +366,12 @@ them held.
        B a key of the same bucket whose tag differs in that bit only, which
        must be a first copy, and the B copy of the first key, which must be a
        duplicate
+   * - ``hsr_corner_flush_edge``
+     - A ``FLUSH`` written 6 cycles before to 6 cycles after the slot of an
+       enabled end token on A, whose frame ended one cycle before ``ENABLE``
+       was cleared, in buckets 0, 1, 2 and 1,023 with and without
+       cut-through: the bucket reads empty after the flush whether the token
+       was decided before it or met it, and some of the tokens meet it
    * - ``hsr_corner_da_class``
      - Each of the 48 DA bits flipped in ``01-80-C2-00-00-00`` on A, B and I
        in HSR and PRP, supervision DAs, two 802.1Q tags and an S-tag in front
