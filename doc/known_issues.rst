@@ -235,3 +235,6 @@ Transparent-clock engine
 * The register blocks of the three blocks repeat the same APB decode, because
   each block builds alone from its own file list and shares only the RAM
   wrappers and the reset synchronizer.
+* The gate-level reset bench (``make gates GATES_TOP=dmp_tc_top``) requires
+  ``prdata`` outside the access cycle of a read only to be known, because the
+  interface specification gives no value for it there.
