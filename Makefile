@@ -165,7 +165,8 @@ SYNTH_TOP ?= dmp_top
 synth:
 	SYNTH_TOP=$(SYNTH_TOP) bash syn/synth.sh
 
-# Reset from X and one top-level test on the synthesized netlist
+# Reset from X and one top-level test on the synthesized netlist of GATES_TOP
+# (dmp_top, dmp_hsr_top or dmp_tc_top)
 .PHONY: gates
 gates:
 	bash syn/gates.sh
