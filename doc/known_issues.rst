@@ -176,6 +176,11 @@ HSR/PRP engine
   changes once over the offsets, but not that the write in exactly the event's
   cycle keeps the bit. The register checker only counts that case in a cover
   point.
+* The HSR/PRP engine interface specification says both that a ``CTRL``
+  write of ``ENABLE`` = 0 is always accepted and that a write changing
+  ``MODE``, ``CUT_THROUGH`` or ``FCS_PRESENT`` while ``ENABLE`` is 1 gets
+  ``pslverr``. The RTL and the model refuse a write that does both, and
+  ``hsr_top_registers`` expects the refusal, so ``ENABLE`` stays 1 after it.
 
 Transparent-clock engine
 ------------------------
