@@ -232,6 +232,7 @@ package dmp_tc_top_tests_pkg;
   `include "tc_top_event_timing.svh"
   `include "tc_top_reset_access.svh"
   `include "tc_top_message_types.svh"
+  `include "tc_top_tap_edges.svh"
 
   function automatic dmp_tc_top_test create_test(string name, dmp_tc_env env);
     case (name)
@@ -349,6 +350,10 @@ package dmp_tc_top_tests_pkg;
       end
       "tc_top_message_types": begin
         tc_top_message_types test = new(env);
+        return test;
+      end
+      "tc_top_tap_edges": begin
+        tc_top_tap_edges test = new(env);
         return test;
       end
       default: return null;
