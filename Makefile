@@ -173,16 +173,18 @@ gates:
 
 # Layout of one unit or a reduced-size top with the stock flow. PNR_STAGE=3_3_place_gp stops
 # after global placement and times the placed design with estimated wires.
+# PNR_STAGE=place_repair_timing goes on through resizing, detailed placement and
+# the flow's setup repair after placement, and times that result the same way.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p build/pnr
 	$(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) DMP_UTILIZATION=$(PNR_UTILIZATION) DMP_DENSITY=$(PNR_DENSITY) \
 	  $(PNR_STAGE)
-	@if [ "$(PNR_STAGE)" = 3_3_place_gp ]; then \
+	@if [ "$(PNR_STAGE)" = 3_3_place_gp ] || [ "$(PNR_STAGE)" = place_repair_timing ]; then \
 	  $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	    DMP_ROOT=$(CURDIR) DMP_TOP=$(PNR_TOP) DMP_PARAMS="$(PNR_PARAMS)" DMP_CORE=$(PNR_CORE) DMP_UTILIZATION=$(PNR_UTILIZATION) DMP_DENSITY=$(PNR_DENSITY) \
-	    RUN_SCRIPT=$(CURDIR)/syn/place_report.tcl run | grep '^place:\|^Group\|^---\|^[a-z_]* *-\?[0-9.]*$$'; \
+	    DMP_PLACE_STAGE=$(PNR_STAGE) RUN_SCRIPT=$(CURDIR)/syn/place_report.tcl run | grep '^place:\|^Group\|^---\|^[a-z_]* *-\?[0-9.]*$$'; \
 	  exit; \
 	fi; \
 	if [ "$(PNR_STAGE)" != finish ]; then echo "pnr: stopped after $(PNR_STAGE), no sign-off check"; exit 0; fi; \

@@ -1,7 +1,11 @@
 # Placement timing summary
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 3_3_place_gp.odb 2_floorplan.sdc
+if {[info exists ::env(DMP_PLACE_STAGE)] && $::env(DMP_PLACE_STAGE) eq "place_repair_timing"} {
+  load_design 3_6_place_repair_timing.odb 3_place.sdc
+} else {
+  load_design 3_3_place_gp.odb 2_floorplan.sdc
+}
 
 # Time with wires estimated from the global placement
 estimate_parasitics -placement
