@@ -440,7 +440,11 @@ the core is out of reset. Bits that a register does not list read as 0 and
 are ignored on a write. ``pslverr`` is raised for an unlisted or misaligned
 offset, a write to a read-only register, and the cases listed with each
 register, and an access with ``pslverr`` changes nothing. ``pstrb`` must be
-``4'hF`` for a write, else ``pslverr``.
+``4'hF`` for a write, else ``pslverr``. A read returns the register values of
+its setup cycle, while a write is checked against the state of its access
+cycle. A read of ``STATUS`` whose setup cycle comes before ``ready`` rises
+therefore returns ``READY`` 0, even when a table command written in the same
+access cycle would be accepted.
 
 .. list-table::
    :header-rows: 1
@@ -460,8 +464,10 @@ register, and an access with ``pslverr`` changes nothing. ``pstrb`` must be
      - [0] ``ENABLE`` (reset 0), [1] ``MODE`` (0 HSR, 1 PRP, reset 0),
        [2] ``CUT_THROUGH`` (reset 1), [3] ``FCS_PRESENT`` (reset 0). A write
        that changes ``MODE``, ``CUT_THROUGH`` or ``FCS_PRESENT`` while
-       ``ENABLE`` is 1 gets ``pslverr``. A write that sets ``ENABLE`` while a
-       flush runs gets ``pslverr``.
+       ``ENABLE`` is 1 gets ``pslverr``, also when it clears ``ENABLE`` in
+       the same write, so you clear ``ENABLE`` first and change the mode in a
+       second write. A write that sets ``ENABLE`` while a flush runs gets
+       ``pslverr``.
    * - 0x008
      - ``OPTIONS``
      - RW
@@ -525,7 +531,8 @@ decided before it.
 A flush clears every bucket, one per cycle, in 1,024 cycles. ``STATUS.FLUSH_BUSY``
 is high for 1,026 cycles, which covers the
 last write-backs in the pipeline. Its end sets ``IRQ_STATUS.FLUSH_DONE``. A write of
-``ENABLE`` = 0 is always accepted, and the tokens of frames already started
+``ENABLE`` = 0 that leaves the other ``CTRL`` fields as they are is always
+accepted, and the tokens of frames already started
 with ``ENABLE`` = 1 finish as enabled tokens.
 
 Counters
