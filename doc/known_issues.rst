@@ -165,22 +165,17 @@ HSR/PRP engine
   of A into an expired way, a host read during a flush, which the registers
   refuse, and a hit on an entry stamped before the wrap of the age stamp
   (``hsr_table_wrap`` only).
-* The HSR/PRP engine interface specification gives the cycle in which the
-  ``ready`` pin rises but not the cycle in which ``STATUS.READY`` follows it.
-  ``STATUS.READY`` reads 0 in the cycle in which ``ready`` rises, while a
-  ``TABLE_CMD`` read is already accepted in that cycle. ``hsr_top_reset_edges``
-  prints that value and checks ``STATUS.READY`` from two cycles later on.
+* ``hsr_top_reset_edges`` checks ``STATUS.READY`` from two cycles after
+  ``ready`` rises. The specification now states that a read returns the
+  values of its setup cycle, so a read whose setup cycle comes before
+  ``ready`` rises returns ``READY`` 0, but the test does not yet check that
+  first read exactly.
 * The cycle in which an interrupt event reaches ``IRQ_STATUS`` is not
   visible at the ports. ``hsr_corner_irq_clear`` therefore checks that no
   event is lost when its bit is cleared next to it and that the outcome
   changes once over the offsets, but not that the write in exactly the event's
   cycle keeps the bit. The register checker only counts that case in a cover
   point.
-* The HSR/PRP engine interface specification says both that a ``CTRL``
-  write of ``ENABLE`` = 0 is always accepted and that a write changing
-  ``MODE``, ``CUT_THROUGH`` or ``FCS_PRESENT`` while ``ENABLE`` is 1 gets
-  ``pslverr``. The RTL and the model refuse a write that does both, and
-  ``hsr_top_registers`` expects the refusal, so ``ENABLE`` stays 1 after it.
 
 Transparent-clock engine
 ------------------------
