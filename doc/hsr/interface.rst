@@ -418,8 +418,11 @@ A ``SEQ_COUNTER`` write is taken into the counter in the next maintenance
 slot. Which frame from I takes the written value is defined only when no
 enabled frame from I is in flight, so write it at least 24 cycles after
 ``ENABLE`` went to 0. A flush takes the SRAM for 1,024 cycles, and a token
-decided during it is handled as disabled (reason ``DISABLED``). Only frames
-that started before ``ENABLE`` went to 0 can meet a flush in this way.
+decided during it is handled as disabled (reason ``DISABLED``). This holds
+for every token whose slot comes in the access cycle of the accepted
+``FLUSH`` write or later, and a token whose slot comes earlier is decided as
+usual. Only frames that started before ``ENABLE`` went to 0 can meet a flush
+in this way.
 
 Runt frames
 ~~~~~~~~~~~
