@@ -73,9 +73,13 @@ endif
 # The eight parser descriptors, the host command and the token give the
 # scheduler about 3,200 ports around a small core. A 500 um core holds them at
 # one track of spacing.
+# Its cells are spread at a density of 0.35, and global routing keeps a
+# quarter of each layer for the detailed router (syn/dmp_fastroute.tcl).
 ifeq ($(DMP_TOP),dmp_slot_scheduler)
 DMP_CORE_UNIT = 500
+DMP_DENSITY_UNIT = 0.35
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export FASTROUTE_TCL = $(DMP_ROOT)/syn/dmp_fastroute.tcl
 endif
 
 # Floorplan
