@@ -233,6 +233,7 @@ package dmp_tc_top_tests_pkg;
   `include "tc_top_reset_access.svh"
   `include "tc_top_message_types.svh"
   `include "tc_top_tap_edges.svh"
+  `include "tc_top_short_frames.svh"
 
   function automatic dmp_tc_top_test create_test(string name, dmp_tc_env env);
     case (name)
@@ -354,6 +355,10 @@ package dmp_tc_top_tests_pkg;
       end
       "tc_top_tap_edges": begin
         tc_top_tap_edges test = new(env);
+        return test;
+      end
+      "tc_top_short_frames": begin
+        tc_top_short_frames test = new(env);
         return test;
       end
       default: return null;
