@@ -35,6 +35,7 @@ package dmp_hsr_corner_tests_pkg;
   `include "hsr_corner_seq_write.svh"
   `include "hsr_corner_tag_compare.svh"
   `include "hsr_corner_flush_edge.svh"
+  `include "hsr_corner_cover_gaps.svh"
 
   function automatic dmp_hsr_corner_test create_corner_test(string name, dmp_hsr_env env);
     case (name)
@@ -128,6 +129,14 @@ package dmp_hsr_corner_tests_pkg;
       end
       "hsr_corner_flush_edge": begin
         hsr_corner_flush_edge test = new(env, name);
+        return test;
+      end
+      "hsr_corner_reset_bounce": begin
+        hsr_corner_reset_bounce test = new(env, name);
+        return test;
+      end
+      "hsr_corner_five_pending": begin
+        hsr_corner_five_pending test = new(env, name);
         return test;
       end
       default: return null;
