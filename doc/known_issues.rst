@@ -151,13 +151,16 @@ HSR/PRP engine
   reduced table size into 3,856 partitions, about three hours of proofs.
   ``make mutants MUTANT_PROOFS=1`` runs them. The proofs of ``m040`` and
   ``m057`` take a few minutes each.
-* Two bins of the HSR/PRP cover points in the bound checkers were hit by no
-  test of the five HSR/PRP lists, so ``make coverage`` fails on this block
-  until a test reaches them. ``hsr_reset_cg.state_cp.in_synchronizer`` needs
-  ``rst_n`` to fall again within two cycles of its release, while the reset
-  synchronizer still holds the core. ``hsr_scheduler_cg.all_pending_cp``
-  needs head descriptors of A and B and end descriptors of A, B and I
-  waiting for their slots at the same time.
+* Two bins of the HSR/PRP cover points in the bound checkers are reached by
+  one directed corner test each, and by no other test of the five HSR/PRP
+  lists in the last full coverage run.
+  ``hsr_reset_cg.state_cp.in_synchronizer`` (``rst_n`` falling again within
+  two cycles of its release) is hit 3 times by ``hsr_corner_reset_bounce``,
+  and ``hsr_scheduler_cg.all_pending_cp.five_pending`` (head descriptors of
+  A and B and end descriptors of A, B and I waiting at once) is hit 83 times
+  by ``hsr_corner_five_pending``. These counts were read from coverage runs
+  of the two tests alone, and ``make coverage`` over the five lists has not
+  been run since they were added.
 * Four table cases are reached only by the table benches, which drive tokens
   into ``dmp_hsr_dup_table`` directly, and by no test at the ports: the reuse
   of an expired way whose entry was not seen on one LAN only
