@@ -7,7 +7,9 @@ environment and reference model, so every verdict, record and register read
 is still compared with the model by the scoreboard. On top of that, each test
 checks the outcome it was written for (a reason, a record count, an ``irq``
 level) against a value worked out by hand from the specification, and checks
-that the model agrees with that value too.
+that the model agrees with that value too. The exception is
+``corner_host_random_apb``, whose random accesses are compared with the model
+only.
 
 The bench is ``dv/benches/corner.f`` with the top module ``tb_corner``. Its
 tests are listed in ``dv/tests/regression_corner.txt``. The clock, the
@@ -244,6 +246,17 @@ Test plan
        below. ``+CASES=forwarding``, ``sweeper`` or ``counters`` runs one
        group
      - None
+   * - ``corner_sweep_window``
+     - The meeting of the sweeper and the state stage just outside the cancel
+       window, on subscriptions armed with TAL 0 that have lapsed. A late
+       refresh and a state reset each with S5 four and five cycles before the
+       sweeper decision (no sweeper ALARM, only the frame's ALARM and CLEAR
+       after the refresh), a refresh with S5 one to three cycles after the
+       sweeper ALARM (INITIAL with a frame CLEAR), and a late refresh one to
+       three cycles before a decision that it cancels, followed by a
+       retransmission one cycle after the decision that must not see an
+       ALARM. The records and flags of each subscription are checked
+     - None
    * - ``corner_stash_order``
      - STASH_WRITE making a key valid and then invalid, only in the stash, at
        stash indices 3 and 7, with one frame of the key at S0 one slot before
@@ -261,6 +274,33 @@ Test plan
        reloaded by every command (LOOKUP misses of the two hash examples),
        COUNT_CLEAR, and pops of a queue with one record and of an empty
        queue
+     - None
+   * - ``corner_host_cmd_timing``
+     - At every slot phase, a CONFIG_READ whose ``CMD_STATUS.BUSY`` and
+       ``STATUS.CMD_BUSY`` are read in each of the 27 cycles after the write.
+       BUSY must agree in both registers, fall once, and fall no earlier than
+       S5 and within 24 cycles. A staging write gets ``pslverr`` exactly while
+       BUSY reads 1, ``RESULT_CONFREV`` and ``CMD_DONE`` keep their old values
+       before completion and take the new ones after it, a W1C of
+       ``CMD_DONE`` from three cycles before to the completion cycle leaves
+       the bit set and one to three cycles after it clears it, and ``irq``
+       follows ``INT_STATUS`` and ``INT_ENABLE`` by one cycle. Then the BUSY
+       edge and ``CMD_DONE`` of every opcode from 1 to 9 at every slot phase,
+       with the result register of each read command one cycle either side
+       of completion
+     - Completion cycle after the ``CMD`` write, per slot phase and opcode
+   * - ``corner_host_table_order``
+     - One key sent on every port in every slot the tap rule allows, always
+       including the slots just before and just after each table write,
+       while ENTRY_WRITE and STASH_WRITE commands add it, point it at another
+       subscription, delete and add it again in one place, make it valid in
+       several of way 0, way 1 and two stash entries at once, and move it
+       from the stash to way 0, new place first. Every frame's reason and
+       ``sub_id`` at its port must follow the command order and the priority
+       rule, and a LOOKUP after each write must return the place and entry of
+       the host's copy of the table. A STATE_READ between frames one slot
+       before and one slot after it returns the state left by the frame
+       before it
      - None
    * - ``corner_traffic_fields``
      - Integers of 1 to 5 octets whose first octet is 0x80 or more or a
@@ -300,6 +340,45 @@ Test plan
        frames every 150 cycles on a stream with TAL 3 ms, no alarm before the
        lapse, one sweeper ALARM within one sweep period plus the grace after
        it, and INITIAL with a frame CLEAR on the next retransmission
+     - None
+   * - ``corner_host_reset``
+     - Twelve resets of 1 to 8 cycles during traffic on four ports, each with
+       every RW register away from its reset value, nonzero counters, sticky
+       interrupt bits set and a CONFIG_WRITE caught before its S5. In the
+       first cycle in which transfers complete, a read at its reset value, an
+       ``INT_ENABLE`` write that is taken, or a ``CMD_SUB_ID`` write that gets
+       ``pslverr`` and is not taken. Then every readable register at its reset
+       value before ``ready``, and after ``ready`` the config of the caught
+       CONFIG_WRITE unchanged
+     - None
+   * - ``corner_host_queue_timing``
+     - ``QUEUE_LEVEL``, ``QUEUE_HEAD_INFO`` and both timestamp words read
+       exactly 5 cycles after a sweeper ALARM raised into an empty queue, the
+       level and head 5 cycles after a frame ALARM and CLEAR raised at one
+       S5, and the head record and timestamp unchanged in every second cycle
+       from 2 before to 7 after a second record arrives. Then 32 TAL-0
+       streams fill the stalled queue past 2,048 records: level, drop count,
+       the level source at thresholds 0x000, 0x7FF and 0x800 (set) and 0x801
+       and 0xFFF (clear), ``QUEUE_OVERFLOW`` set again by a drop after its
+       W1C with the queue full, the source set at 0x7FF and clear at 0x800
+       after one pop, and the drop count after the drain
+     - None
+   * - ``corner_host_age_limits``
+     - The age source alone, in ``INT_STATUS`` and on ``irq``: quiet on an
+       empty queue with limits 0 and 0xFFFFFFFF, quiet with one fresh ALARM
+       at the head and the largest limit and set with limit 0, set with the
+       largest limit after backward steps of ``tod_ns`` of 10 ms and to 500 ns
+       below the head timestamp, quiet again after the forward steps back,
+       and quiet with limit 0 once the queue is drained
+     - None
+   * - ``corner_host_random_apb``
+     - 4,000 random APB accesses during traffic on seven ports: reads of every
+       listed register, accesses to unlisted and misaligned offsets, writes
+       with random strobes to RW registers, RO registers, ``INT_STATUS`` and
+       ``CTRL``, and ``CMD`` writes of any opcode as merged from the strobes,
+       with table and config writes replaced by LOOKUP. ``pslverr`` and every
+       read are compared with the model, and every counter is read after a
+       COUNT_CLEAR and more traffic. Two seeds
      - None
    * - ``corner_review_rtl``
      - A STATE_READ with its S5 two cycles before to two cycles after the
