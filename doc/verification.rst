@@ -296,9 +296,11 @@ Test plan
 Results
 -------
 
-All eight top-level tests pass on the current RTL, each in a few seconds, and
-also with seeds 10 to 24 in place of the listed ones. The figures below come
-from the listed seeds.
+The figures below come from a run of the eight tests that the top-level list
+held at the time, with their listed seeds. All eight passed, each in a few
+seconds, and also with seeds 10 to 24 in place of the listed ones. The list has
+grown since by ``top_traffic_line_rate_mix`` on two seeds, which is not part of
+these figures.
 
 .. list-table::
    :header-rows: 1
@@ -438,9 +440,11 @@ There are none at present.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` over the 44 tests of
-the regression, inside ``.ci/run``, which took under 2 minutes. All 44 tests
-passed.
+The figures below come from one run of ``make coverage`` inside ``.ci/run``,
+which took under 2 minutes. The regression then held 44 test runs (8
+top-level, 17 corner, 9 parser and 10 state stage runs), and all 44 passed.
+The top-level and corner lists have grown since to 10 and 32 runs, and the
+figures do not include the added tests.
 
 .. list-table::
    :header-rows: 1
