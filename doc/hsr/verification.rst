@@ -126,12 +126,11 @@ specification, and none of them has been seen to disagree with the RTL.
    * - With ``FCS_PRESENT`` set, whether FCS octets count as arrived for the
        six DA octets and for the HSR EtherType at octet 13 + V
      - They count, because header fields are read from the octets on the tap
-   * - A token whose slot is the cycle of an accepted ``FLUSH`` write
-     - Handled as disabled, because it is decided two cycles after the
-       write, when the flush has taken the SRAM. A token in the slot before
-       the write is decided normally. The specification does not give the
-       cycle in which a flush takes the SRAM, and an earlier model that
-       decided the token in the write's slot normally disagreed with the RTL.
+
+A token whose slot comes in the access cycle of an accepted ``FLUSH`` write or
+later is handled as disabled, and a token whose slot comes earlier is decided
+as usual. The model follows the interface specification here, which states
+this rule in its Ordering section.
 
 Tests of the top-level bench
 ----------------------------
@@ -209,6 +208,21 @@ behaviour in every test, so the table lists only what each test adds.
        that the sweeper and expired ways count, full buckets with live
        evictions, host reads and counter reads under traffic, mode changes and
        a flush
+   * - ``hsr_top_maintenance``
+     - Maintenance slots under traffic with a ``FORGET_TIME`` of 1 unit: 48
+       single copies on A and B in HSR and then in PRP with host reads of
+       random buckets between them, two and four entries seen on A only in
+       shared buckets, and two full sweeper rounds in each mode with host
+       reads while they run, after which the table and counters must match the model and the
+       model must have swept at least the 48 entries of each mode. Then
+       entries in buckets 0 and 1,023, a flush that empties both, and the same
+       keys taken again as first copies
+   * - ``hsr_top_take_back``
+     - Four rounds of a 1,500-octet frame on A that ends with a MAC error,
+       whose entry five keys of the same bucket on B evict before its end
+       token, so that the take-back finds no entry. The bucket and the
+       counters are read back, and the model must have seen a take-back that
+       finds no entry
    * - ``hsr_top_read_wrap``
      - Bench ``hsr_top_wrap`` (stamp unit 16 cycles). Host reads requested
        for every maintenance slot for more than one wrap of the stamp
@@ -378,6 +392,27 @@ them held.
        of the HSR tag, PRP trailers at 19 to 24 octets with and without VLAN
        and FCS, LanIds other than ``A`` and ``B`` counted as wrong, and
        HSR-tagged and errored frames from I in PRP
+   * - ``hsr_corner_reset_bounce``
+     - Four resets with registers changed, entries in the table and frames on
+       every tap, in which ``rst_n`` rises for 1, 2, 1 and 3 cycles and falls
+       again before its release, with a counter read held over the reset. The
+       held read completes in the first cycle out of reset (within the bounce
+       when it lasts 3 cycles) and reads 0, ``ready`` rises 1,026 cycles after
+       the release, and no verdict comes before it. The monitor must have
+       checked the outputs as in reset in exactly the cycles with ``rst_n``
+       low, the bounce cycles still inside the synchronizer and the two
+       synchronizer cycles after the release. Every register, ``TABLE_DATA``
+       word and counter reads its reset value, with ``irq`` low, before
+       traffic is taken again
+   * - ``hsr_corner_five_pending``
+     - Runts of 18, 20 and 24 octets on A and B at every phase of the period,
+       up to one cycle apart and with a frame from I ending beside them, and
+       back-to-back 64-octet frames on A and B with a frame from I ending 0 to
+       14 cycles before the A end slot, some with MAC errors. Head
+       descriptors of A and B and end descriptors of A, B and I must all wait
+       for their slots at once for the 18-octet runts that come together and
+       for the frames from I that end 4 to 11 cycles before that slot. The
+       table is read back at the end
 
 Cover points
 ------------
@@ -476,10 +511,13 @@ alone::
      --data build/hsr/coverage/merged.dat --exclusions dv/coverage_exclusions.txt \
      --block "HSR/PRP engine"
 
-The figures below come from these commands, run one bench at a time on the 71
+The figures below come from these commands, run one bench at a time on 71
 tests of the five lists, all of which passed. The checkers hold 247 bins, and
-245 of them were hit. The table gives the bins that each bench hits alone. The
-table and parser benches bind only the checker of their unit.
+245 of them were hit. The lists now hold 76 test runs, and the tests added
+since that run, ``hsr_corner_reset_bounce`` and ``hsr_corner_five_pending``
+among them, are not part of these figures. The table gives the bins that each
+bench hits alone. The table and parser benches bind only the checker of their
+unit.
 
 .. list-table::
    :header-rows: 1
@@ -500,10 +538,12 @@ table and parser benches bind only the checker of their unit.
    * - ``hsr_parser``
      - 17 of the 17 bins of ``hsr_parser_cg``
 
-The two bins that no test reached, and the bins that only the table benches
-reach, are listed in the known issues. A host read during a flush can be
-reached in the table bench only, because ``TABLE_CMD`` refuses a read while a
-flush runs and a flush while a read runs.
+In that run two bins were hit by no test. ``hsr_corner_reset_bounce`` and
+``hsr_corner_five_pending`` were added to reach them, and the known issues name
+the two bins with the hits that each of these tests gave in a run of its own.
+The bins that only the table benches reach are listed there as well. A host
+read during a flush can be reached in the table bench only, because
+``TABLE_CMD`` refuses a read while a flush runs and a flush while a read runs.
 
 The model counts cover points of its own, and the environment prints them at
 the end of every test, with the errors of the test summed by what failed. The
@@ -535,11 +575,16 @@ run above. A test fails when a model cover point that it requires was not hit.
    * - Both descriptors of one beat lost, end token forwards after a lost head
      - ``hsr_top_tap_rule``
    * - End token forwards after a disabled head token
-     - ``hsr_corner_flush_enable``
+     - ``hsr_top_enable_toggle``, ``hsr_corner_flush_enable``
    * - Host read of a bucket that a token changed in the same period, sweep
        that counts several entries seen on one LAN only, or a full bucket of
        them, host read that waits for a sweep
      - ``hsr_top_sweeper``
+   * - Sweep that counts a full bucket of entries seen on one LAN only,
+       insert into an expired way
+     - ``hsr_corner_sweep_adjacent``
+   * - Take-back that finds no entry
+     - ``hsr_top_take_back``
    * - Take-back that finds its key in another way, good end token that
        misses the entry of its head token
      - ``hsr_corner_model_cases``
@@ -558,8 +603,9 @@ choice::
 
    DMP_BUILD=build/hsr python3 dv/run_tests.py --bench hsr_top --jobs 2
 
-The stamp wrap test runs on its own build of the bench (``--bench
-hsr_top_wrap``), which defines ``DMP_HSR_STAMP_UNIT=16``.
+The three tests at a stamp unit of 16 cycles (``hsr_top_read_wrap``,
+``hsr_top_forget_max`` and ``hsr_top_way_choice``) run on their own build of
+the bench (``--bench hsr_top_wrap``), which defines ``DMP_HSR_STAMP_UNIT=16``.
 
 Add ``+MODEL_TRACE`` to a test's command line to print every decision of the
 model, ``+TRACE`` to print every verdict checked, ``+TRACE_READS`` to print
@@ -592,8 +638,10 @@ The figures below come from a run of both benches with the command above
      - All
      - 33,734 of 33,734 (``hsr_corner_duplicate_target``)
 
-28 of the 29 test runs passed. ``hsr_top_registers`` fails because the
-register checker asserts that a ``FLUSH`` command is accepted while a host
-read runs, which the specification refuses. The RTL refuses it, and the
-assertion stops the test. With that command left out, the rest of the test
-passes.
+The two lists then held 29 test runs (12 top-level and 17 corner-case runs),
+and 28 of them passed. ``hsr_top_registers`` failed because the register
+checker asserted that a ``FLUSH`` command is accepted while a host read runs,
+which the specification refuses and the RTL refused. The register checker now
+refuses that command as well, and ``hsr_top_registers`` passed in the coverage
+run above. The two lists now hold 44 runs (18 top-level and 26
+corner-case runs), and the tests added since are not part of these figures.
