@@ -235,8 +235,9 @@ behaviour in every test, so the table lists only what each test adds.
    * - ``hsr_top_reset_edges``
      - A reset during the initialization pass, ``TABLE_CMD`` reads and
        flushes in the cycle before and the cycle in which ``ready`` rises,
-       ``STATUS`` around that cycle, frames whose first beat comes one cycle
-       before or with ``ready`` on every tap, a reset during a flush (no
+       ``STATUS`` read with its access one cycle before and one and two cycles
+       after that cycle (the read in it is printed only), frames whose first
+       beat comes one cycle before or with ``ready`` on every tap, a reset during a flush (no
        ``FLUSH_BUSY`` or ``FLUSH_DONE`` after it, ``ENABLE`` accepted, entries
        inserted after it kept), a ``SEQ_COUNTER`` write cut by reset before
        its maintenance slot, ``TABLE_DATA`` and ``IRQ_STATUS`` reading 0 after
