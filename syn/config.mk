@@ -59,10 +59,15 @@ export IO_CONSTRAINTS = $(DMP_ROOT)/syn/dmp_match_table_pins.tcl
 # Both tokens are wider than the band's edges at the default pin spacing
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+# The event queue's first detailed routing on these rows ended its first pass
+# with 20,582 Metal2 and Metal3 faults among the band's cells, so its band is
+# placed at a density of 0.4 and global routing keeps a quarter of each layer
+# for the detailed router (syn/dmp_fastroute.tcl).
 ifeq ($(DMP_TOP),dmp_event_queue)
 DMP_DIE_AREA = 0 0 2185 924
 DMP_CORE_AREA = 20.16 22.68 2164.32 903.42
-DMP_DENSITY_UNIT = 0.5
+DMP_DENSITY_UNIT = 0.4
+export FASTROUTE_TCL = $(DMP_ROOT)/syn/dmp_fastroute.tcl
 export MACRO_PLACEMENT_TCL = $(DMP_ROOT)/syn/dmp_event_queue_macros.tcl
 export IO_CONSTRAINTS = $(DMP_ROOT)/syn/dmp_event_queue_pins.tcl
 # The power grid cannot reach a row left in the 20 um gap between two banks
