@@ -103,8 +103,9 @@ Weaknesses
   record is raised, so it applies a ``QUEUE_POP`` to a record that the block
   may not show for up to 5 more cycles. The specification ignores a pop
   while ``QUEUE_LEVEL`` is 0, but the model does not know the exact cycle in
-  which a record appears within its window. Every test pops only a record it
-  has read at the head, so no test reaches that case.
+  which a record appears within its window. No test pops while a record
+  raised in the last 5 cycles is still on its way to the head, so no test
+  reaches that case.
 * The rules for a counter clear and an increment in one cycle, and for a
   write-one-to-clear and a new event in one cycle, are checked at the ports
   for ``CMD_DONE`` only. Its event cycle follows from ``BUSY``, while the
