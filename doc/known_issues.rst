@@ -18,6 +18,10 @@ Failing tests
   below the model's bound by the same two-cycle lag, and the capture port
   checker stops the run on a pop and an entry next to each other at a full
   queue, where every record read and ``CAPTURE_DROP_COUNT`` equal the model's.
+* ``tc_top/tc_top_capture_timing``: a pop whose access phase is 3 cycles after
+  a record enters the queue, one cycle before any read can show it, removes
+  that record, where the specification says a pop does nothing while no
+  record is readable.
 
 Targets and sign-off steps
 --------------------------

@@ -451,6 +451,10 @@ The model takes these readings where the specification leaves a choice.
   words.
 * A step is looked for from the cycle after the first cycle after reset, so
   the epoch is 0 in that first cycle.
+* A pop removes the oldest record only when a read in the pop's own access
+  phase would show it. A pop whose access phase comes earlier does nothing,
+  even though it takes effect in the cycle in which the record becomes
+  readable.
 
 Corrector testbench
 -------------------

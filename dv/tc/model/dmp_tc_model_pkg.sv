@@ -1431,11 +1431,12 @@ package dmp_tc_model_pkg;
             step_count.clear(cycle);
             drop_count.clear(cycle);
           end
-          if (write_data[COMMAND_CAPTURE_POP] && queue.size() != 0) begin
-            if (queue[0].entered + READ_DELAY <= cycle) begin
-              void'(queue.pop_front());
-              last_pop = cycle;
-            end else error("model: pop of a record that is not readable yet");
+          // A pop removes the record that a read in its access phase, the cycle before,
+          // would show, and does nothing while none is readable
+          if (write_data[COMMAND_CAPTURE_POP] && queue.size() != 0 &&
+              queue[0].entered + READ_DELAY <= cycle - 1) begin
+            void'(queue.pop_front());
+            last_pop = cycle;
           end
         end
         default: ;

@@ -190,6 +190,33 @@ package dmp_tc_top_tests_pkg;
       ));
     endfunction
 
+    // Drive one frame on tap p from the next cycle on, with gaps[i] idle cycles before beat i,
+    // and hand it to the switch; the rx MAC of that port must be idle, because these values
+    // replace its idle ones
+    task drive_tap(int p, dmp_tc_octets_t octets, int gaps[$] = {}, int tuser_beat = -1,
+                   bit [OFFSET_W-1:0] offset = 20'd0);
+      int beats = (octets.size() + 1) / 2;
+      dmp_tc_packet packet = new("driven tap frame");
+      packet.octets = octets;
+      packet.ingress_port = p;
+      packet.destinations = '0;
+      for (int i = 0; i < beats; i++) begin
+        int idle = i < gaps.size() ? gaps[i] : 0;
+        env.wait_cycles(idle + 1);
+        #1;
+        env.vif.rx_tvalid[p] = 1'b1;
+        env.vif.rx_tdata[p][7:0] = octets[2*i];
+        env.vif.rx_tdata[p][15:8] = 2 * i + 1 < octets.size() ? octets[2*i+1] : 8'($urandom);
+        env.vif.rx_tkeep[p] = 2 * i + 1 < octets.size() ? 2'b11 : 2'b01;
+        env.vif.rx_tlast[p] = i == beats - 1;
+        env.vif.rx_tuser[p] = i == tuser_beat;
+        env.vif.rx_offset[p] = i == 0 ? offset : 20'($urandom);
+        if (i == 0) packet.rx_first_cycle = env.cycle();
+      end
+      packet.rx_last_cycle = env.cycle();
+      env.switcher.frame_received(packet);
+    endtask
+
     task setup(bit p2p = 1'b0, bit fcs = 1'b1);
       env.reset_and_wait();
       env.configure(1'b1, p2p, fcs);
@@ -234,6 +261,7 @@ package dmp_tc_top_tests_pkg;
   `include "tc_top_message_types.svh"
   `include "tc_top_tap_edges.svh"
   `include "tc_top_short_frames.svh"
+  `include "tc_top_capture_timing.svh"
 
   function automatic dmp_tc_top_test create_test(string name, dmp_tc_env env);
     case (name)
@@ -359,6 +387,10 @@ package dmp_tc_top_tests_pkg;
       end
       "tc_top_short_frames": begin
         tc_top_short_frames test = new(env);
+        return test;
+      end
+      "tc_top_capture_timing": begin
+        tc_top_capture_timing test = new(env);
         return test;
       end
       default: return null;

@@ -13,30 +13,9 @@ class tc_top_tap_edges extends dmp_tc_top_test;
     return REG_PORT_BASE + REG_PORT_STRIDE * 12'(p) + 12'(offset);
   endfunction
 
-  // Drive one frame on tap p from the next cycle on, with gaps[i] idle cycles before beat i;
-  // the rx MAC of that port is idle, so these values replace its idle ones
   task tap_frame(int p, dmp_tc_octets_t octets, int gaps[$] = {}, int tuser_beat = -1,
                  bit [OFFSET_W-1:0] offset = 20'd0, bit record = 1'b0);
-    int beats = (octets.size() + 1) / 2;
-    dmp_tc_packet packet = new("driven tap frame");
-    packet.octets = octets;
-    packet.ingress_port = p;
-    packet.destinations = '0;
-    for (int i = 0; i < beats; i++) begin
-      int idle = i < gaps.size() ? gaps[i] : 0;
-      env.wait_cycles(idle + 1);
-      #1;
-      env.vif.rx_tvalid[p] = 1'b1;
-      env.vif.rx_tdata[p][7:0] = octets[2*i];
-      env.vif.rx_tdata[p][15:8] = 2 * i + 1 < octets.size() ? octets[2*i+1] : 8'($urandom);
-      env.vif.rx_tkeep[p] = 2 * i + 1 < octets.size() ? 2'b11 : 2'b01;
-      env.vif.rx_tlast[p] = i == beats - 1;
-      env.vif.rx_tuser[p] = i == tuser_beat;
-      env.vif.rx_offset[p] = i == 0 ? offset : 20'($urandom);
-      if (i == 0) packet.rx_first_cycle = env.cycle();
-    end
-    packet.rx_last_cycle = env.cycle();
-    env.switcher.frame_received(packet);
+    drive_tap(p, octets, gaps, tuser_beat, offset);
     frames_driven++;
     records_expected += int'(record);
   endtask
