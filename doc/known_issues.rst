@@ -15,9 +15,7 @@ Failing tests
   and ``irq`` rises in the first cycle in which a read shows a new sticky
   ``INT_STATUS`` bit, one cycle early.
 * ``tc_top/tc_top_counters_traffic``: frame counters read under traffic fall
-  below the model's bound by the same two-cycle lag, and the capture port
-  checker stops the run on a pop and an entry next to each other at a full
-  queue, where every record read and ``CAPTURE_DROP_COUNT`` equal the model's.
+  below the model's bound by the same two-cycle lag.
 * ``tc_top/tc_top_capture_timing``: a pop whose access phase is 3 cycles after
   a record enters the queue, one cycle before any read can show it, removes
   that record, where the specification says a pop does nothing while no

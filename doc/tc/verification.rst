@@ -303,6 +303,71 @@ Tests
      - Six phases of random mode, FCS option and domain filter with random
        traffic, faults, host frames, register writes, a step and a reset
      -
+   * - ``tc_top_register_errors``
+     - Writes to read-only registers, partial strobes, misaligned, unlisted
+       and aliased offsets, each followed by a read of every register, which
+       must not have changed; reads with any strobe; both command bits in one
+       write
+     -
+   * - ``tc_top_epoch_edges``
+     - Increments of ``tod_ns`` at and one past ``TOD_STEP_MIN`` and
+       ``TOD_STEP_MAX``, of 2^32 and more, backward and zero, and steps 2
+       cycles before to 2 cycles after the MAC's acceptance and a tap's first
+       beat
+     -
+   * - ``tc_top_correction_limits``
+     - Residences placed exactly at, one over and far over
+       ``MAX_RESIDENCE`` of 0 and 0x7FFF_FFFF, correctionField sums at both
+       ends, ``LINK_DELAY`` of 0x8000_0000 and 0xFFFF_FFFF, every source and
+       type in P2P; the correctionField on the wire and the three counters
+       are compared with values worked out from the specification
+     -
+   * - ``tc_top_counters_traffic``
+     - Counters, ``INT_STATUS``, ``CAPTURE_LEVEL`` and ``TOD_EPOCH`` read,
+       cleared and popped all the time under random traffic and steps, the
+       queue filled and popped while records keep coming, and each frame
+       counted exactly once
+     -
+   * - ``tc_top_event_timing``
+     - Frame counters read in the cycle after the tlast beat leaves,
+       ``INT_STATUS`` 3 cycles after it, a step read 0 to 3 cycles after it,
+       and ``irq`` in the cycle after each read of ``INT_STATUS``
+     -
+   * - ``tc_top_reset_access``
+     - Six resets in mid-traffic, each with a different read or write in the
+       first cycle after reset, every register back at its reset value, a
+       MAC that stalls the abort beat, and one dropped fragment for every cut
+       stream
+     -
+   * - ``tc_top_reset_fragments``
+     - The rest of a cut frame after reset, from a single beat in the first
+       cycle after reset to nine beats, counted once per stream
+     -
+   * - ``tc_top_message_types``
+     - Every messageType with every tag layout and nonzero transportSpecific,
+       versionPTP other than 2, two 802.1Q tags, HSR before 802.1Q, an S-tag,
+       PTP over UDP with a tag, and headers cut at 33 and 34 octets
+     -
+   * - ``tc_top_tap_edges``
+     - Taps driven beat by beat: frames back to back, one-octet frames in
+       consecutive cycles, gaps of ``MAX_FRAME_GAP``, tuser on any beat,
+       ``RX_LATENCY`` of 0xFFFF_FFFF, writes of ``RX_LATENCY``, ``CTRL``,
+       ``RX_CAPTURE_MASK`` and ``DOMAIN`` next to a first beat, and T_in
+       below zero after ``tod_ns[47:0]`` wraps
+     -
+   * - ``tc_top_short_frames``
+     - Transmit frames of 1 to 24 octets with and without the FCS, Sync
+       frames one short of, at and one past the correctionField end,
+       ``ENABLE`` 0, and writes of every configuration field inside a frame
+     -
+   * - ``tc_top_capture_timing``
+     - A receive record read and popped 1 to 6 cycles after it enters the
+       queue
+     -
+   * - ``tc_top_tx_record_timing``
+     - Transmit records read 2 to 5 cycles after they enter, and ``ENABLE``
+       written next to a host frame's first beat
+     -
 
 Targets
 -------
@@ -393,6 +458,42 @@ The whole list runs in about 75 s, 21 s of it in
 
 Over the 19 runs every one of the 117 bins of the covergroups listed below
 was hit.
+
+The twelve tests from ``tc_top_register_errors`` to
+``tc_top_tx_record_timing`` were run one at a time on their listed seeds.
+Nine pass. ``tc_top_event_timing``, ``tc_top_counters_traffic`` and
+``tc_top_capture_timing`` fail and are listed with their reasons in the
+known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Test
+     - Result
+     - Figures
+   * - ``tc_top_register_errors``
+     - pass
+     - 691 refused accesses, each followed by a read of all 82 registers
+   * - ``tc_top_correction_limits``
+     - pass
+     - 32 frames with exact residences, 16 corrected, 10 saturated, 6
+       unchanged, each correctionField and counter as worked out
+   * - ``tc_top_epoch_edges``
+     - pass
+     - 30 checks, 65 steps
+   * - ``tc_top_event_timing``
+     - fail
+     - Frame counters show a frame in the third cycle after its tlast beat
+       leaves, and ``irq`` rises with the first read that shows a step
+   * - ``tc_top_counters_traffic``
+     - fail
+     - 4,866 reads under traffic, two counter reads one below the model's
+       bound from the same lag
+   * - ``tc_top_capture_timing``
+     - fail
+     - A pop 3 cycles after a record enters removes it before any read can
+       show it
 
 Cover points
 ------------

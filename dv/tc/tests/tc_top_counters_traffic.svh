@@ -169,6 +169,7 @@ class tc_top_counters_traffic extends dmp_tc_top_test;
     progress("capture queue filled under traffic");
     env.host.write(REG_CAPTURE_THRESHOLD, 32'd1024);
     env.host.write(REG_COMMAND, 32'h1 << COMMAND_CLEAR_COUNTERS);
+    last_value.delete();
     reading = 1'b1;
     popping = 1'b0;
     clearing = 1'b0;
