@@ -238,6 +238,15 @@ Transparent-clock engine
   ``DAMAGED`` open at the frame's first beat on ``tx_in``, because the
   interface specification gives only the latest cycle. With frames that
   overlap on a port a read under traffic is therefore checked loosely.
+* The rules that a count in the cycle of ``COMMAND.CLEAR_COUNTERS`` is lost
+  and that a sticky bit set in the access cycle of a write-1-to-clear stays
+  set are checked only within the model's bounds, because the specification
+  gives the cycle of a count or of a sticky bit only as a latest cycle. No
+  test places an event in exactly the cycle of the write.
+* ``CNT_RESET_DROP`` is tested with at most one cut frame per stream after a
+  reset. More discarded tlast beats would need a switch that sends a frame
+  without its start bit, which the switch's side of the contract excludes and
+  the corrector port checker rejects.
 * The register blocks of the three blocks repeat the same APB decode, because
   each block builds alone from its own file list and shares only the RAM
   wrappers and the reset synchronizer.
