@@ -470,27 +470,34 @@ Whole design after placement
 
 The whole design is too large to route in the layout flow, but it can be
 placed. Placement puts every boundary in its real distance and checks the
-budgets above against real paths, with logic on both sides. You run it with
-``make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``. The target takes
-``dmp_top`` through synthesis, floorplan, macro placement and timing-driven
-global placement, then ``syn/place_report.tcl`` times the placed design with
-parasitics estimated from the placement. Note that the flow has not yet run
-its timing repair at this stage (``repair_timing`` follows in the resizing
-step), so gate sizes are those of synthesis and the figures are pessimistic.
-There is no clock tree, so hold is not checked.
+budgets above against real paths, with logic on both sides. There is no
+clock tree, so hold is not checked. Two stages can be timed:
 
-The report gives the worst setup slack of each path group at both corners.
-It then sorts every flop and SRAM macro into its unit instance by the first
-level of its flattened name, finds the worst path from each unit into every
-other unit at each corner, and lists the unit pairs by their worst slack. The
-target fails on any negative setup slack.
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
 
-The figures below are from the run on the RTL with the registered state
-stage and supervision boundaries (Microarchitecture, state stage). It took
-about 25 minutes of global placement with four threads and needed 2.1 GB.
-An earlier run on the RTL before that change had -3.60 ns from ``tod_ns``
-through the sweeper compare and ``sup_rmw_flag_s5`` into the S5 decision.
-Those paths are gone, because every input of supervision is now registered.
+   * - Command
+     - What is timed
+   * - ``make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``
+     - Synthesis, floorplan, macro placement and timing-driven global
+       placement. Gate sizes are still those of synthesis, because the flow
+       repairs the design only in the steps that follow.
+   * - ``make pnr PNR_TOP=dmp_top PNR_STAGE=place_repair_timing``
+     - The same placement, taken on through the flow's resizing
+       (``repair_design``), detailed placement and its setup repair after
+       placement (``repair_timing``)
+
+In both cases ``syn/place_report.tcl`` times the result with parasitics
+estimated from the placement. The report gives the worst setup slack of each
+path group at both corners. It then sorts every flop and SRAM macro into its
+unit instance by the first level of its flattened name, finds the worst path
+from each unit into every other unit at each corner, and lists the unit pairs
+by their worst slack. The target fails on any negative setup slack.
+
+The figures below are from the RTL with the registered scheduler token
+(L = 22). Global placement took about an hour with two threads on a loaded
+machine, and the repair steps after it about ten minutes.
 
 .. list-table::
    :header-rows: 1
@@ -500,38 +507,53 @@ Those paths are gone, because every input of supervision is now registered.
      - Value
    * - Die, core utilization
      - 14.68 mm² floorplan, 36 percent used by cells and macros
+   * - Cells after resizing
+     - 117,840 (116,631 before)
    * - Flops and SRAM macros sorted into units
-     - 20,883 in 18 unit instances
+     - 18,897 in 18 unit instances
 
-.. list-table:: Worst setup slack in ns after global placement
+.. list-table:: Worst setup slack in ns
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 18 18 18 18
 
    * - Group
-     - Slow
-     - Fast
+     - Global placement, slow
+     - Global placement, fast
+     - After repair, slow
+     - After repair, fast
    * - ``input``
-     - -1.05
-     - 2.79
+     - -1.45
+     - 3.12
+     - 0.01
+     - 3.11
    * - ``output``
-     - 0.90
-     - 2.79
+     - 0.01
+     - 3.12
+     - 0.92
+     - 3.11
    * - ``sram_read``
-     - 2.23
-     - 8.23
+     - 2.54
+     - 8.31
+     - 2.30
+     - 8.30
    * - ``asynchronous``
-     - 3.29
-     - 8.06
+     - 0.94
+     - 7.25
+     - 3.31
+     - 8.18
    * - ``core_clk``
-     - -0.98
-     - 6.78
+     - 1.14
+     - 7.52
+     - 1.16
+     - 7.50
 
-Of the 82 unit pairs that have a path, 79 meet setup at both corners. The
-three that fail at the slow corner all end at the address pins of a way SRAM
-of the match table, through the S0 multiplexer of the slot scheduler, which
-is passed through in one cycle:
+Every one of the 73 unit pairs that have a path meets setup at both corners
+at both stages. The three paths through the old S0 multiplexer into the way
+SRAM addresses, which failed at -0.98 ns before the token register, now
+start at that register and have +5.24 ns. After repair the tightest pairs
+are these:
 
-.. list-table:: Tightest paths between units, setup slack in ns
+.. list-table:: Tightest paths between units after repair, setup slack in ns
    :header-rows: 1
    :widths: 18 18 10 10 44
 
@@ -540,52 +562,42 @@ is passed through in one cycle:
      - Slow
      - Fast
      - Worst path at the slow corner
-   * - ``u_init_ctrl``
-     - ``u_match_table``
-     - -0.98
-     - 6.78
-     - ``init_units_ready`` through the slot multiplexer to a way SRAM address
-   * - ``u_slot_scheduler``
-     - ``u_match_table``
-     - -0.90
-     - 6.80
-     - ``slot_q`` to a way SRAM address
-   * - ``u_regs``
-     - ``u_match_table``
-     - -0.29
-     - 7.06
-     - ``regs_sched_cmd_valid`` to a way SRAM address
    * - ``u_event_queue``
      - ``u_regs``
-     - 1.42
-     - 7.57
+     - 1.70
+     - 7.81
      - ``head_slot`` to the head age of ``u_irq``
    * - ``u_state_rmw``
      - ``u_verdict``
-     - 2.18
-     - 8.18
+     - 1.84
+     - 7.50
      - ``rmw_verdict_result_valid_s9`` to ``verdict_regs_port_count``
    * - ``u_supervision``
      - ``u_event_queue``
-     - 2.50
-     - 8.00
-     - ``token_clear_s8`` to ``queue_regs_drop_count``
-   * - ``g_parser[0]``
+     - 2.05
+     - 7.89
+     - ``sweep_record_q`` to ``queue_regs_drop_count``
+   * - ``u_slot_scheduler``
      - ``u_match_table``
-     - 3.10
-     - 8.28
-     - ``parser_sched_valid_p2`` to a way SRAM address
+     - 5.24
+     - 9.20
+     - ``sched_table_init_active_s0`` to a way SRAM
+   * - ``g_parser[1]``
+     - ``u_slot_scheduler``
+     - 8.87
+     - 10.89
+     - ``parser_sched_desc_p2`` to ``sched_table_token_s0``
 
-The earlier run placed the way SRAMs elsewhere and had +1.45 ns on the
-scheduler path, so these paths depend on where the macros land. The
-scheduler now registers its S0 token and the initialization pass of the
-table (see Unit boundaries), which removes the three failing paths from the
-RTL. The placement has not been run again since that change.
+The global placement alone misses setup on one group. The worst ``input``
+path runs from ``tap_tdata`` of port 6 through about twenty levels of the
+BER walker to ``walker_parser_simulation``, and at synthesis sizes two of its
+gates drive their loads with 1 to 2 ns slews. The resizing and setup repair
+that follow in the flow bring it to +0.01 ns, which leaves no margin. The
+same paths meet timing in the parser's own layout. Registering the taps in
+the parser would remove them from the switch budget and add one cycle to L.
 Synthesis drops the instance path of the ``reason_q`` flops in each parser's
 walker, so the report lists them under ``(top)``, and those pairs are paths
-inside one parser. The negative ``input`` slack is on ``tap_tdata`` into the
-BER walkers, through gates that global placement has not yet repaired. The
-same paths meet timing in the parser's own layout, which repairs timing.
+inside one parser.
 
 Fixes
 -----
@@ -627,6 +639,5 @@ Fixes
        are read from the parsers instead of a 2,512-flop copy. L grows from
        21 to 22 cycles.
 
-``make synth`` meets setup. The three paths into the match table's SRAM
-addresses that failed after placement no longer exist in the RTL, and the
-placement has not been repeated (see Whole design after placement).
+``make synth`` meets setup, and the whole design meets setup after placement
+and the flow's repair (see Whole design after placement).
