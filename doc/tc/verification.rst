@@ -368,6 +368,10 @@ Tests
      - Transmit records read 2 to 5 cycles after they enter, and ``ENABLE``
        written next to a host frame's first beat
      -
+   * - ``tc_top_irq_mask``
+     - Each ``INT_STATUS`` bit set alone against each single ``INT_MASK``
+       bit, all bits and all bits but its own
+     -
 
 Targets
 -------
@@ -459,9 +463,8 @@ The whole list runs in about 75 s, 21 s of it in
 Over the 19 runs every one of the 117 bins of the covergroups listed below
 was hit.
 
-The twelve tests from ``tc_top_register_errors`` to
-``tc_top_tx_record_timing`` were run one at a time on their listed seeds.
-Nine pass. ``tc_top_event_timing``, ``tc_top_counters_traffic`` and
+The thirteen tests from ``tc_top_register_errors`` to ``tc_top_irq_mask``
+were run one at a time on their listed seeds. Ten pass. ``tc_top_event_timing``, ``tc_top_counters_traffic`` and
 ``tc_top_capture_timing`` fail and are listed with their reasons in the
 known issues.
 

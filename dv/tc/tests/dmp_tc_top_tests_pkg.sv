@@ -264,6 +264,7 @@ package dmp_tc_top_tests_pkg;
   `include "tc_top_capture_timing.svh"
   `include "tc_top_reset_fragments.svh"
   `include "tc_top_tx_record_timing.svh"
+  `include "tc_top_irq_mask.svh"
 
   function automatic dmp_tc_top_test create_test(string name, dmp_tc_env env);
     case (name)
@@ -401,6 +402,10 @@ package dmp_tc_top_tests_pkg;
       end
       "tc_top_tx_record_timing": begin
         tc_top_tx_record_timing test = new(env);
+        return test;
+      end
+      "tc_top_irq_mask": begin
+        tc_top_irq_mask test = new(env);
         return test;
       end
       default: return null;
