@@ -7,7 +7,7 @@ root=$PWD
 top=${GATES_TOP:-dmp_top}
 out=build/gates/$top
 
-# Pick the test and the bench top of the top
+# Pick the top-level test and its testbench top
 case $top in
   dmp_top)
     test=top_smoke
