@@ -514,7 +514,9 @@ and removes it by writing ``COMMAND.CAPTURE_POP``. Any access after the pop
 reads the next record. A record that entered the queue in cycle t' is counted
 in ``CAPTURE_LEVEL`` and readable by every read whose access phase is in cycle
 t' + 4 or later, and by no earlier read. While no record is readable,
-``CAPTURE_WORD0`` to ``CAPTURE_WORD3`` read 0 and a pop does nothing.
+``CAPTURE_WORD0`` to ``CAPTURE_WORD3`` read 0 and a pop does nothing. A pop
+is judged by its access phase like a read, so a pop whose access phase is in
+cycle t' + 3 leaves that record in the queue.
 ``INT_STATUS.CAPTURE_LEVEL`` is 1 in every cycle in which a read of
 ``CAPTURE_LEVEL`` would return a value at or above a nonzero
 ``CAPTURE_THRESHOLD``.
@@ -690,14 +692,18 @@ Each port p has a block at 0x100 + 0x40 x p:
      - 0
      - Frames that left with ``tx_out_tuser`` set
 
-Counters are 32 bits wide and wrap. A frame is counted by the cycle after its
-tlast beat leaves. ``TOD_STEP_COUNT``, ``CAPTURE_DROP_COUNT``,
-``CNT_RESET_DROP`` and the sticky ``INT_STATUS`` bits show an event at most 3
-cycles after it. ``COMMAND.CLEAR_COUNTERS`` clears every per-port counter,
-``TOD_STEP_COUNT`` and ``CAPTURE_DROP_COUNT``, and an event counted in the
-same cycle is lost. A sticky ``INT_STATUS`` bit set in the access cycle of a
-write-1-to-clear stays set. ``irq`` is high in the cycle after
-``INT_STATUS & INT_MASK`` is nonzero.
+Counters are 32 bits wide and wrap. A frame whose tlast beat leaves in cycle L
+is counted by every read whose access phase is in cycle L + 3 or later, and by
+no earlier read. The corrector reports the frame from a flop and the counter
+adds it at the next edge, so that neither ``tx_out_tready`` nor the 32-bit
+increment lies on the path to the read data. ``TOD_STEP_COUNT``,
+``CAPTURE_DROP_COUNT``, ``CNT_RESET_DROP`` and the sticky ``INT_STATUS`` bits
+show an event at most 3 cycles after it. ``COMMAND.CLEAR_COUNTERS`` clears
+every per-port counter, ``TOD_STEP_COUNT`` and ``CAPTURE_DROP_COUNT``, and an
+event counted in the same cycle is lost. A sticky ``INT_STATUS`` bit set in
+the access cycle of a write-1-to-clear stays set. ``irq`` is high in the cycle
+after ``INT_STATUS & INT_MASK`` is nonzero, as a read whose access phase is in
+that cycle would show it.
 
 Reset
 -----

@@ -102,6 +102,7 @@ module dmp_tc_regs
   select_e                                                                     access_select_q;
   logic                [              PORT_W-1:0]                              access_port_q;
   logic                [          APB_DATA_W-1:0]                              read_data_q;
+  logic                                                                        access_head_valid_q;
   dmp_tc_record_t                                                              head_record;
 
   // Access checks and write strobes
@@ -133,6 +134,7 @@ module dmp_tc_regs
   logic                [               INT_W-1:1]                              int_sticky_q;
   logic                [               INT_W-1:1]                              int_set;
   logic                [               INT_W-1:1]                              int_clear;
+  logic                [               INT_W-1:1]                              sticky_seen_q;
   logic                                                                        level_reached;
   logic                [               INT_W-1:0]                              int_status;
   logic                [             LEVEL_W-1:0]                              level_seen_q;
@@ -249,9 +251,10 @@ module dmp_tc_regs
   // whose setup phase lies in reset completes in the first cycle after it
   always_ff @(posedge clk) begin
     if (psel) begin
-      access_select_q <= setup_select;
-      access_port_q   <= setup_port;
-      read_data_q     <= read_value;
+      access_select_q     <= setup_select;
+      access_port_q       <= setup_port;
+      read_data_q         <= read_value;
+      access_head_valid_q <= queue_regs_head_valid;
     end
   end
 
@@ -388,8 +391,11 @@ module dmp_tc_regs
   // before the setup phase of any later access
   assign counters_clear = write_enable && (access_select_q == SEL_COMMAND)
       && pwdata[COMMAND_CLEAR_COUNTERS];
+
+  // Pop only a record that the setup cycle already showed. A record can reach
+  // the head between setup and access, and no read could have shown it yet.
   assign regs_queue_pop = write_enable && (access_select_q == SEL_COMMAND)
-      && pwdata[COMMAND_CAPTURE_POP];
+      && pwdata[COMMAND_CAPTURE_POP] && access_head_valid_q;
 
   // Count steps and dropped records, a clear wins
   always_ff @(posedge clk or negedge rst_n) begin
@@ -461,8 +467,20 @@ module dmp_tc_regs
   end
 
   assign irq_level_reached = (threshold_q != '0) && (level_seen_q >= threshold_q);
+
+  // Delay the sticky bits for irq the same way. A clear counts at once, as
+  // for the level.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sticky_seen_q <= '0;
+    end else begin
+      sticky_seen_q <= int_sticky_q & ~int_clear;
+    end
+  end
+
   always_comb begin
     irq_status                    = int_status;
+    irq_status[INT_W-1:1]         = sticky_seen_q;
     irq_status[INT_CAPTURE_LEVEL] = irq_level_reached;
   end
 

@@ -54,7 +54,9 @@ earliest, so no address is read in the cycle it is written. The only other
 way for the read and write addresses to meet is a RAM holding 1,024 unread
 records, and then the queue is full and no write happens.
 
-A pop arrives in the access cycle of the ``COMMAND`` write. ``head_q`` takes
+A pop arrives in the access cycle of the ``COMMAND`` write. The register
+block sends it only when the head was valid in the setup cycle, so that a
+record that reaches the head in the access cycle stays. ``head_q`` takes
 ``next_q`` at that edge, so the next record is in place before the setup
 phase of any later access. The next pop cannot come before the following
 access cycle, two cycles later, and by then a new record has been fetched

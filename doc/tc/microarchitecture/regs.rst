@@ -44,21 +44,28 @@ Side effects
      - Every port counter, ``TOD_STEP_COUNT`` and ``CAPTURE_DROP_COUNT``
        clear at a. An event pulse in the access cycle is lost.
    * - ``COMMAND.CAPTURE_POP``
-     - ``regs_queue_pop`` is high in the access cycle, and the queue shows
-       the next record from a + 1
+     - ``regs_queue_pop`` is high in the access cycle if the head was valid
+       in the setup cycle, and the queue shows the next record from a + 1
    * - ``INT_STATUS``
      - Each sticky bit written with 1 clears at a, unless its event comes at
        the same edge
 
 The pop is the only output that does not come from a flop. Registering it
 would move the next record one cycle later, past the setup phase of an
-access that follows the pop back to back.
+access that follows the pop back to back. The head's valid flag is captured
+with the read data at the end of the setup phase, and the pop is gated by
+that copy. A record that reaches the head in the access cycle could not be
+shown by any read yet, so a pop in that cycle must leave it.
 
 Counters and interrupt
 ----------------------
 
 Each counter adds its pulse at the edge of the pulse, so a corrector event
-in cycle e is read from cycle e + 1. ``TOD_STEP_COUNT`` counts
+in cycle e is shown by every read whose access phase is in e + 2 or later.
+The corrector raises the event in the cycle after the tlast beat leaves,
+which gives the 3 cycles of the interface specification (Registers). Adding
+the event to the read value earlier would put ``tx_out_tready`` and the
+32-bit increment on the path to ``prdata``. ``TOD_STEP_COUNT`` counts
 ``step_regs_detected_q``, which comes one cycle after the step.
 
 .. list-table::
@@ -81,12 +88,16 @@ in cycle e is read from cycle e + 1. ``TOD_STEP_COUNT`` counts
    * - 5 ``DAMAGED``
      - Any corrector's ``damaged`` pulse
 
-``irq`` is a flop loaded with ``(INT_STATUS & INT_MASK) != 0``. A read
-returns ``CAPTURE_LEVEL`` as it stood in its setup cycle, so the level bit
-that feeds ``irq`` is formed from a copy of the level one cycle older, less a
-pop in that cycle. The bit then follows the level that a read in its access
-cycle would see, and a pop counts from the cycle after its access phase like
-any write.
+``irq`` is a flop loaded from the enabled bits of ``irq_status``. A read
+returns ``INT_STATUS`` as it stood in its setup cycle, so ``irq_status`` is
+one cycle older than ``INT_STATUS``. Its level bit is formed from a copy of
+the level one cycle older, less a pop in that cycle, and its sticky bits come
+from a copy of the sticky bits one cycle older, less a write-1-to-clear in
+that cycle. Both then follow what a read in its access cycle would see, and
+a pop or a clear counts from the cycle after its access phase like any
+write. An event in cycle e sets its sticky bit at that edge, a read whose
+access phase is in e + 2 is the first to show it, and ``irq`` rises in
+e + 3.
 
 Reset
 -----
@@ -100,7 +111,8 @@ Checks
 reset, that the write strobe matches a clean write, that the pop and the
 clear come only from a clean write to ``COMMAND``, that a refused access
 changes no configuration, the step and drop counters against their pulses
-and the clear, that a sticky bit is set by its event and falls only by a
-clear, both forms of the level bit, and ``irq`` one cycle after the enabled
-status. The
+and the clear, that a pop finds a head that was valid in the cycle before,
+that a sticky bit is set by its event and falls only by a clear, both forms
+of the level bit and of the sticky bits, and ``irq`` one cycle after the
+enabled status. The
 APB4 protocol at the ports is checked by the port checkers.

@@ -54,6 +54,12 @@ module dmp_tc_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_queue_pop |-> write_enable && (paddr == REG_COMMAND) && pwdata[COMMAND_CAPTURE_POP]);
 
+  // A pop needs a head that a read with the same access phase would show
+  a_pop_readable :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_queue_pop |-> $past(
+      queue_regs_head_valid
+  ));
+
   a_clear_from_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       counters_clear |-> write_enable && (paddr == REG_COMMAND)
@@ -126,9 +132,12 @@ module dmp_tc_regs_checker
       regs_queue_pop && queue_regs_head_valid
   ))) >= threshold_q)));
 
+  // The sticky bits behind irq are those of the cycle before, less a clear in it
   a_irq_sticky_bits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      irq_status[INT_W-1:1] == int_status[INT_W-1:1]);
+      irq_status[INT_W-1:1] == $past(
+      int_status[INT_W-1:1] & ~int_clear
+  ));
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == $past(
