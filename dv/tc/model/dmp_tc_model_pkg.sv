@@ -749,6 +749,7 @@ package dmp_tc_model_pkg;
     localparam int CAPTURE_DROP_WINDOW = 3;
     localparam int STEP_WINDOW = 3;
     localparam int FRAME_STATUS_WINDOW = 3;
+    localparam int FRAME_COUNT_DELAY = 3;
     localparam int READ_DELAY = 4;
 
     // Reset and time
@@ -1236,6 +1237,10 @@ package dmp_tc_model_pkg;
       );
       longint certain = out.last_cycle + 1;
 
+      // A read with its access phase 3 cycles after the tlast beat left is the first to show
+      // the frame in its counter
+      longint count_certain = out.last_cycle + FRAME_COUNT_DELAY;
+
       // SATURATED and DAMAGED are sticky bits, which show an event at most 3 cycles after it,
       // the event being the tlast beat leaving
       longint status_certain = out.last_cycle + FRAME_STATUS_WINDOW;
@@ -1309,7 +1314,7 @@ package dmp_tc_model_pkg;
       frame.provisional[2].cancelled = expected.result != RESULT_SATURATED;
       frame.provisional[3].cancelled = !expected.tuser;
       frame.provisional[4].cancelled = expected.result != RESULT_SATURATED;
-      foreach (frame.provisional[i]) frame.provisional[i].certain = certain;
+      foreach (frame.provisional[i]) frame.provisional[i].certain = count_certain;
       frame.provisional[4].certain = status_certain;
       if (expected.tuser) void'(status[INT_DAMAGED].note(frame.first_cycle, status_certain));
 

@@ -2,6 +2,8 @@
 
 class tc_top_event_timing extends dmp_tc_top_test;
   localparam int BEATS = 32;
+  localparam int COUNT_DELAY = 3;
+  localparam int STATUS_WINDOW = 3;
   int checks;
 
   function new(dmp_tc_env env);
@@ -26,12 +28,13 @@ class tc_top_event_timing extends dmp_tc_top_test;
                            env.vif.sample.irq, cycle + 1, data, cycle, mask));
   endtask
 
-  // One host frame on port p whose tlast leaves in a known cycle; the counter is read in
-  // the cycle after that and INT_STATUS 3 cycles after it
+  // One host frame on port p whose tlast leaves in a known cycle L; the counter is read with
+  // its access phase in L + count_shift and INT_STATUS in L + status_shift
   task frame_case(int p, string what, bit [11:0] offset, int status_bit, dmp_tc_frame frame,
-                  bit one_step, bit stamp_valid);
+                  bit one_step, bit stamp_valid, int count_shift, int status_shift);
     bit [31:0] count_before;
     bit [31:0] count_now;
+    bit [31:0] count_expected;
     bit [31:0] status;
     bit error;
     longint release_cycle;
@@ -42,25 +45,29 @@ class tc_top_event_timing extends dmp_tc_top_test;
     last = release_cycle + DELAY_CYCLES + BEATS - 1;
     void'(env.send_host(p, frame.octets(), one_step, 1'b0, env.host_time(), env.model.epoch,
                         stamp_valid, -1.0, release_cycle, what));
-    env.host.access_at(last + 1, 1'b0, port_register(p, offset), 32'h0, count_now, error);
-    if (status_bit >= 0) status_at(last + 3, 6'h3F, status);
+    if (status_bit >= 0 && status_shift < count_shift) status_at(last + status_shift, 6'h3F, status);
+    env.host.access_at(last + count_shift, 1'b0, port_register(p, offset), 32'h0, count_now,
+                       error);
+    if (status_bit >= 0 && status_shift > count_shift) status_at(last + status_shift, 6'h3F, status);
     env.wait_cycles(10);
     checks++;
     progress($sformatf("port %0d, %s: tlast left in cycle %0d, counter %0d -> %0d in cycle %0d",
                        p, what, env.tx[p].frame.accept_cycle + BEATS - 1, count_before,
-                       count_now, last + 1));
+                       count_now, last + count_shift));
     if (env.tx[p].frame.accept_cycle + BEATS - 1 != last)
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "port %0d: the tlast left in cycle %0d, not %0d",
                            p, env.tx[p].frame.accept_cycle + BEATS - 1, last));
-    if (count_now != count_before + 1)
+    count_expected = count_shift >= COUNT_DELAY ? count_before + 1 : count_before;
+    if (count_now != count_expected)
       dmp_tc_report::error(env.cycle(), $sformatf(
-                           "port %0d, %s: counter 0x%03h reads %0d in the cycle after the tlast left, expected %0d",
-                           p, what, port_register(p, offset), count_now, count_before + 1));
-    if (status_bit >= 0 && !status[status_bit])
+                           "port %0d, %s: counter 0x%03h reads %0d %0d cycles after the tlast left, expected %0d",
+                           p, what, port_register(p, offset), count_now, count_shift,
+                           count_expected));
+    if (status_bit >= 0 && status_shift >= STATUS_WINDOW && !status[status_bit])
       dmp_tc_report::error(env.cycle(), $sformatf(
-                           "port %0d, %s: INT_STATUS 0x%02h 3 cycles after the tlast left, bit %0d expected",
-                           p, what, status, status_bit));
+                           "port %0d, %s: INT_STATUS 0x%02h %0d cycles after the tlast left, bit %0d expected",
+                           p, what, status, status_shift, status_bit));
   endtask
 
   task body();
@@ -70,17 +77,28 @@ class tc_top_event_timing extends dmp_tc_top_test;
     foreach (env.tx[p]) env.tx[p].always_ready = 1'b1;
     env.host.write(REG_INT_MASK, 32'h3F);
 
-    progress("frame counters in the cycle after the tlast leaves");
+    // Each port pair reads the counter at another distance from the tlast: first at L + 3,
+    // last before it at L + 1 and L + 2, and at L + 5 after INT_STATUS at L + 3
+    progress("frame counters 1 to 5 cycles after the tlast leaves");
     for (int p = 0; p < NUM_PORTS; p += 2) begin
-      frame_case(p, "plain frame", REG_PORT_CNT_UNCHANGED, -1, plain(64), 1'b0, 1'b1);
+      int count_shift;
+      int status_shift;
+      case (p / 2)
+        0: begin count_shift = 3; status_shift = 5; end
+        1: begin count_shift = 1; status_shift = 3; end
+        2: begin count_shift = 2; status_shift = 4; end
+        default: begin count_shift = 5; status_shift = 3; end
+      endcase
+      frame_case(p, "plain frame", REG_PORT_CNT_UNCHANGED, -1, plain(64), 1'b0, 1'b1,
+                 count_shift, status_shift);
       frame_case(p + 1, "one-step Sync", REG_PORT_CNT_CORRECTED, -1,
-                 message(MSG_SYNC, 16'(p)), 1'b1, 1'b1);
+                 message(MSG_SYNC, 16'(p)), 1'b1, 1'b1, count_shift, status_shift);
       frame_case(p, "Sync with an invalid stamp", REG_PORT_CNT_SATURATED, INT_SATURATED,
-                 message(MSG_SYNC, 16'(p + 1)), 1'b1, 1'b0);
+                 message(MSG_SYNC, 16'(p + 1)), 1'b1, 1'b0, count_shift, status_shift);
       frame = plain(64);
       frame.fcs_corrupt = 1'b1;
       frame_case(p + 1, "frame with a bad FCS", REG_PORT_CNT_DAMAGED, INT_DAMAGED, frame, 1'b0,
-                 1'b1);
+                 1'b1, count_shift, status_shift);
     end
 
     // The step is shown by s + 3; irq follows what each read shows by one cycle
