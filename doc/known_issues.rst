@@ -10,16 +10,7 @@ failing the regression.
 Failing tests
 -------------
 
-* ``tc_top/tc_top_event_timing``: the transparent-clock frame counters show a
-  frame two cycles after its tlast beat leaves, not by the cycle after it,
-  and ``irq`` rises in the first cycle in which a read shows a new sticky
-  ``INT_STATUS`` bit, one cycle early.
-* ``tc_top/tc_top_counters_traffic``: frame counters read under traffic fall
-  below the model's bound by the same two-cycle lag.
-* ``tc_top/tc_top_capture_timing``: a pop whose access phase is 3 cycles after
-  a record enters the queue, one cycle before any read can show it, removes
-  that record, where the specification says a pop does nothing while no
-  record is readable.
+No test is known to fail.
 
 Targets and sign-off steps
 --------------------------
@@ -235,9 +226,12 @@ Transparent-clock engine
   does not compare with tshark the few PTP messages cut short of their
   messageLength.
 * The model's bounds for a frame counter and for ``INT_STATUS.SATURATED`` and
-  ``DAMAGED`` open at the frame's first beat on ``tx_in``, because the
-  interface specification gives only the latest cycle. With frames that
-  overlap on a port a read under traffic is therefore checked loosely.
+  ``DAMAGED`` open at the frame's first beat on ``tx_in``. The interface
+  specification gives only the latest cycle for the sticky bits, and the
+  exact cycle of a frame counter is checked only by ``tc_top_event_timing``,
+  because the model does not place a count against a clear in the same
+  cycle. With frames that overlap on a port a read under traffic is
+  therefore checked loosely.
 * The rules that a count in the cycle of ``COMMAND.CLEAR_COUNTERS`` is lost
   and that a sticky bit set in the access cycle of a write-1-to-clear stays
   set are checked only within the model's bounds, because the specification
