@@ -134,8 +134,7 @@ module dmp_tc_regs_checker
 
   // The sticky bits behind irq are those of the cycle before, less a clear in it
   a_irq_sticky_bits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      irq_status[INT_W-1:1] == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) irq_status[INT_W-1:1] == $past(
       int_status[INT_W-1:1] & ~int_clear
   ));
 

@@ -45,10 +45,11 @@ class tc_top_event_timing extends dmp_tc_top_test;
     last = release_cycle + DELAY_CYCLES + BEATS - 1;
     void'(env.send_host(p, frame.octets(), one_step, 1'b0, env.host_time(), env.model.epoch,
                         stamp_valid, -1.0, release_cycle, what));
-    if (status_bit >= 0 && status_shift < count_shift) status_at(last + status_shift, 6'h3F, status);
-    env.host.access_at(last + count_shift, 1'b0, port_register(p, offset), 32'h0, count_now,
-                       error);
-    if (status_bit >= 0 && status_shift > count_shift) status_at(last + status_shift, 6'h3F, status);
+    if (status_bit >= 0 && status_shift < count_shift)
+      status_at(last + status_shift, 6'h3F, status);
+    env.host.access_at(last + count_shift, 1'b0, port_register(p, offset), 32'h0, count_now, error);
+    if (status_bit >= 0 && status_shift > count_shift)
+      status_at(last + status_shift, 6'h3F, status);
     env.wait_cycles(10);
     checks++;
     progress($sformatf("port %0d, %s: tlast left in cycle %0d, counter %0d -> %0d in cycle %0d",
