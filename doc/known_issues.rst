@@ -234,8 +234,9 @@ Transparent-clock engine
   therefore checked loosely.
 * The rules that a count in the cycle of ``COMMAND.CLEAR_COUNTERS`` is lost
   and that a sticky bit set in the access cycle of a write-1-to-clear stays
-  set are checked only within the model's bounds, because the specification
-  gives the cycle of a count or of a sticky bit only as a latest cycle. No
+  set are checked only within the model's bounds. The specification gives
+  the cycle of a sticky bit and of the step and drop counts only as a latest
+  cycle, and the model does not take the exact cycle of a frame count. No
   test places an event in exactly the cycle of the write.
 * ``CNT_RESET_DROP`` is tested with at most one cut frame per stream after a
   reset. More discarded tlast beats would need a switch that sends a frame
