@@ -63,8 +63,8 @@ IEEE 1588 transparent-clock engine `dmp_tc_top`.
 | `make formal` | SymbiYosys proofs |
 | `make model` | Murphi models (needs the Debian package `rumur`) |
 | `make synth` | Yosys synthesis and OpenSTA timing at 80 MHz, slow and fast corners (`SYNTH_TOP=dmp_hsr_top` or `dmp_tc_top` for the companion blocks) |
-| `make pnr` | OpenROAD flow for one unit (`PNR_TOP`), or `dmp_top` through global placement (`PNR_STAGE=3_3_place_gp`) |
-| `make gates` | The synthesized netlist leaves reset from X in Icarus and passes `top_smoke` in Verilator (`GATES_TOP=dmp_hsr_top` for the HSR/PRP engine with `hsr_top_smoke`) |
+| `make pnr` | OpenROAD flow for one unit (`PNR_TOP`), or `dmp_top` through global placement (`PNR_STAGE=3_3_place_gp`) or on through the flow's repair after placement (`PNR_STAGE=place_repair_timing`) |
+| `make gates` | The synthesized netlist leaves reset from X in Icarus and passes `top_smoke` in Verilator (`GATES_TOP=dmp_hsr_top` or `dmp_tc_top` for the companion blocks, with `hsr_top_smoke` or `tc_top_smoke`) |
 
 `bash .ci/run` installs what it needs and runs lint, elab, test, mutants, coverage and formal.
 
@@ -84,7 +84,7 @@ customer's figures.
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
 | Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
 | Whole design at 80 MHz, before layout | no negative setup slack | +2.50 ns worst setup slack (slow corner), 100,776 cells, 22 SRAM macros, 1.92 mm² logic, 3.24 mm² macros | `make synth` |
-| Whole design after global placement | no negative setup slack | not run on the RTL with the registered scheduler token. Before it: -0.98 ns on three paths through the scheduler's S0 multiplexer into the match table's SRAM addresses, which the token register removes, 79 of 82 unit pairs met | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp` |
+| Whole design after placement | no negative setup slack | after global placement alone -1.45 ns on `tap_tdata` into a BER walker (synthesis gate sizes), every one of the 73 unit pairs met (worst +0.94 ns). After the flow's resizing, detailed placement and setup repair +0.01 ns worst setup (same input path), all 73 unit pairs met (worst +1.70 ns) | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_top PNR_STAGE=place_repair_timing` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes with L of 22 cycles (RTL with the registered scheduler token) | `make gates` |
 | Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 5,530 cells, +1.13 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
 | State stage layout at 80 MHz | routed, no DRC, no negative slack | 9,345 cells, +1.59 ns setup, +0.08 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
