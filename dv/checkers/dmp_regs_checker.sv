@@ -83,7 +83,9 @@ module dmp_regs_checker
 
   a_valid_rises_on_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !regs_sched_cmd_valid ##1 regs_sched_cmd_valid |-> $past(cmd_start));
+      !regs_sched_cmd_valid ##1 regs_sched_cmd_valid |-> $past(
+      cmd_start
+  ));
 
   a_taken_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n)

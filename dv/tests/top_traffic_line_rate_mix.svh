@@ -68,7 +68,9 @@ class top_traffic_line_rate_mix extends dmp_top_test;
     frame.simulation = sim_mode[sub];
     frame.has_go_id = $urandom_range(0, 1);
     frame.fcs_octets = ($urandom_range(0, 1) == 0) ? 4 : 0;
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0, 1, 2, 3: frame.all_data_octets = $urandom_range(0, 40);
       4, 5, 6: frame.all_data_octets = $urandom_range(40, 400);
       7, 8: frame.all_data_octets = $urandom_range(400, 1450);
@@ -131,7 +133,7 @@ class top_traffic_line_rate_mix extends dmp_top_test;
       if ($urandom_range(0, 1) == 0) tuser_beat = $urandom_range(0, (octets.size() + 1) / 2 - 1);
       else begin
         tuser_beat = -1;
-        keep_beat = $urandom_range(0, (octets.size() + 1) / 2 - 1);
+        keep_beat  = $urandom_range(0, (octets.size() + 1) / 2 - 1);
       end
     end
     return octets;
@@ -148,17 +150,17 @@ class top_traffic_line_rate_mix extends dmp_top_test;
         if (p == 0 || round % 4 == 0) sq[sub] = next_count(sq[sub]);
         octets = goose64(subscription_key(sub), st[sub], sq[sub], conf_rev[sub]);
         if (octets.size() > 96)
-          dmp_report::error(env.vif.cycle, $sformatf("%0d-octet frame in a 48-cycle round",
-                                                     octets.size()));
+          dmp_report::error(env.vif.cycle, $sformatf(
+                            "%0d-octet frame in a 48-cycle round", octets.size()));
         void'(queue_at(p, octets, tlast));
       end
       tlast += 48 + ((round % 3 == 0) ? TAP_RULE_CYCLES : 0);
     end
     env.wait_verdicts();
     if (full_cycles < SYNC_ROUNDS)
-      dmp_report::error(env.vif.cycle, $sformatf(
-                        "%0d cycles with a verdict on every port, expected %0d", full_cycles,
-                        SYNC_ROUNDS));
+      dmp_report::error(
+          env.vif.cycle, $sformatf(
+          "%0d cycles with a verdict on every port, expected %0d", full_cycles, SYNC_ROUNDS));
     $display("[%0d] %0d rounds of eight frames with one tlast cycle checked", env.vif.cycle,
              SYNC_ROUNDS);
   endtask
@@ -181,8 +183,8 @@ class top_traffic_line_rate_mix extends dmp_top_test;
       port = 0;
       for (int p = 1; p < NUM_PORTS; p++) if (last_tlast[p] < last_tlast[port]) port = p;
       octets = make_frame(kind, tuser_beat, keep_beat);
-      beats = (octets.size() + 1) / 2;
-      tlast = last_tlast[port] + beats;
+      beats  = (octets.size() + 1) / 2;
+      tlast  = last_tlast[port] + beats;
 
       // Runts go at the tap-rule limit, or one to eight cycles early now and then
       if (tlast < last_accepted[port] + TAP_RULE_CYCLES) begin
@@ -231,8 +233,8 @@ class top_traffic_line_rate_mix extends dmp_top_test;
       conf_rev[sub] = $urandom_range(1, 3);
       tal[sub] = ($urandom_range(0, 4) == 0) ? 32'd0 : $urandom_range(1, 3);
       sim_mode[sub] = $urandom_range(0, 9) == 0;
-      env.add_subscription(subscription_key(sub), sub, conf_rev[sub], sim_mode[sub],
-                           $urandom_range(0, 5) != 0);
+      env.add_subscription(subscription_key(sub), sub, conf_rev[sub], sim_mode[sub], $urandom_range(
+                           0, 5) != 0);
     end
     foreach (last_tlast[p]) begin
       last_tlast[p] = -100;
@@ -249,28 +251,35 @@ class top_traffic_line_rate_mix extends dmp_top_test;
     for (int p = 0; p < NUM_PORTS; p++) begin
       total_busy += busy_cycles[p];
       if (busy_cycles[p] * 100 < (env.vif.cycle - start) * 80)
-        dmp_report::error(env.vif.cycle, $sformatf("port %0d busy %0d of %0d cycles", p,
-                          busy_cycles[p], env.vif.cycle - start));
+        dmp_report::error(
+            env.vif.cycle, $sformatf(
+            "port %0d busy %0d of %0d cycles", p, busy_cycles[p], env.vif.cycle - start));
     end
-    $display("MEASURE tap_busy_percent=%0d", total_busy * 100 / ((env.vif.cycle - start) * NUM_PORTS));
+    $display("MEASURE tap_busy_percent=%0d",
+             total_busy * 100 / ((env.vif.cycle - start) * NUM_PORTS));
 
     // One verdict per accepted frame on every port, and the overrun counters
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (env.scoreboard.port_checked[p] != queued[p] - overruns[p])
         dmp_report::error(env.vif.cycle, $sformatf(
-                          "port %0d: %0d verdicts for %0d frames and %0d tap-rule overruns", p,
-                          env.scoreboard.port_checked[p], queued[p], overruns[p]));
+                          "port %0d: %0d verdicts for %0d frames and %0d tap-rule overruns",
+                          p,
+                          env.scoreboard.port_checked[p],
+                          queued[p],
+                          overruns[p]
+                          ));
     end
     read_counters();
     for (int p = 0; p < NUM_PORTS; p++) begin
       env.host.read(REG_PORT_OVERRUN_COUNT + 12'(4 * p), data);
       if (data != 32'(overruns[p]))
-        dmp_report::error(env.vif.cycle, $sformatf("port %0d: PORT_OVERRUN_COUNT %0d, expected %0d",
-                                                   p, data, overruns[p]));
+        dmp_report::error(env.vif.cycle, $sformatf(
+                          "port %0d: PORT_OVERRUN_COUNT %0d, expected %0d", p, data, overruns[p]));
       env.host.read(REG_PORT_VERDICT_COUNT + 12'(4 * p), data);
       if (data != 32'(queued[p] - overruns[p]))
-        dmp_report::error(env.vif.cycle, $sformatf("port %0d: PORT_VERDICT_COUNT %0d, expected %0d",
-                                                   p, data, queued[p] - overruns[p]));
+        dmp_report::error(
+            env.vif.cycle, $sformatf(
+            "port %0d: PORT_VERDICT_COUNT %0d, expected %0d", p, data, queued[p] - overruns[p]));
     end
     foreach (kinds[kind]) $display("[%0d] sent %0d %s", env.vif.cycle, kinds[kind], kind);
     $display("[%0d] %0d cycles with verdicts on two or more ports, %0d on all eight",

@@ -230,44 +230,44 @@ module dmp_hsr_dup_table_checker
     TAKE_BACK_NO_ENTRY
   } take_back_e;
 
-  logic                                 decided_s2;
-  lookup_e                              lookup_outcome;
-  logic            [     NUM_WAYS-1:0]  way_used_expired_s2;
-  logic            [     NUM_WAYS-1:0]  way_hit_expired_s2;
-  int unsigned                          expired_count;
-  int unsigned                          unique_count;
-  logic            [        AGE_W-1:0]  hit_age;
-  logic            [        AGE_W-1:0]  match_age;
-  logic            [        AGE_W-1:0]  match_difference;
-  logic                                 match_used;
-  logic                                 ring_end_s2;
-  logic                                 port_b_s2;
-  int unsigned                          duplicate_code;
-  int unsigned                          event_code;
-  logic                                 take_back_counted;
-  take_back_e                           take_back_outcome;
-  logic                                 end_decides_forward;
-  int unsigned                          end_code;
-  logic                                 adjacent;
-  int unsigned                          adjacent_code;
-  logic                                 same_period_write;
-  logic                                 read_then_token;
-  logic            [        AGE_W-1:0]  stamp_last_q;
-  logic                                 stamp_wrapped;
-  logic                                 writeback_dropped;
-  logic            [              1:0]  head_way_index;
-  logic                                 forwards_without_delivery;
-  int unsigned                          cycle_q;
+  logic                                          decided_s2;
+  lookup_e                                       lookup_outcome;
+  logic          [  NUM_WAYS-1:0]                way_used_expired_s2;
+  logic          [  NUM_WAYS-1:0]                way_hit_expired_s2;
+  int unsigned                                   expired_count;
+  int unsigned                                   unique_count;
+  logic          [     AGE_W-1:0]                hit_age;
+  logic          [     AGE_W-1:0]                match_age;
+  logic          [     AGE_W-1:0]                match_difference;
+  logic                                          match_used;
+  logic                                          ring_end_s2;
+  logic                                          port_b_s2;
+  int unsigned                                   duplicate_code;
+  int unsigned                                   event_code;
+  logic                                          take_back_counted;
+  take_back_e                                    take_back_outcome;
+  logic                                          end_decides_forward;
+  int unsigned                                   end_code;
+  logic                                          adjacent;
+  int unsigned                                   adjacent_code;
+  logic                                          same_period_write;
+  logic                                          read_then_token;
+  logic          [     AGE_W-1:0]                stamp_last_q;
+  logic                                          stamp_wrapped;
+  logic                                          writeback_dropped;
+  logic          [           1:0]                head_way_index;
+  logic                                          forwards_without_delivery;
+  int unsigned                                   cycle_q;
 
   // Last decisions, newest first, and the way each head token took
-  logic            [      HISTORY-1:0]  history_valid_q;
-  logic            [      HISTORY-1:0]  history_write_q;
-  logic            [      HISTORY-1:0]  history_read_q;
-  int unsigned                          history_cycle_q [HISTORY];
-  dmp_hsr_kind_e   [      HISTORY-1:0]  history_kind_q;
-  logic            [      HISTORY-1:0][TAG_W-1:0] history_tag_q;
-  logic            [      HISTORY-1:0][ADDRESS_W-1:0] history_address_q;
-  logic            [2*NUM_RING-1:0][NUM_WAYS-1:0] head_way_q;
+  logic          [   HISTORY-1:0]                history_valid_q;
+  logic          [   HISTORY-1:0]                history_write_q;
+  logic          [   HISTORY-1:0]                history_read_q;
+  int unsigned                                   history_cycle_q           [HISTORY];
+  dmp_hsr_kind_e [   HISTORY-1:0]                history_kind_q;
+  logic          [   HISTORY-1:0][    TAG_W-1:0] history_tag_q;
+  logic          [   HISTORY-1:0][ADDRESS_W-1:0] history_address_q;
+  logic          [2*NUM_RING-1:0][ NUM_WAYS-1:0] head_way_q;
 
   assign decided_s2 = valid_s2 && token_s2.valid;
   assign port_b_s2 = token_s2.kind == KIND_B_HEAD || token_s2.kind == KIND_B_END;
@@ -277,7 +277,7 @@ module dmp_hsr_dup_table_checker
   // Classify the lookup, the sweep and the expiry of the matching way
   always_comb begin
     way_used_expired_s2 = way_expired_s2 & ~way_free_s2;
-    way_hit_expired_s2 = way_match_s2 & way_used_expired_s2;
+    way_hit_expired_s2  = way_match_s2 & way_used_expired_s2;
     if (hit) lookup_outcome = LOOKUP_HIT;
     else if (|way_free_s2) lookup_outcome = LOOKUP_INSERT_FREE;
     else if (|way_used_expired_s2) lookup_outcome = LOOKUP_INSERT_EXPIRED;
@@ -389,7 +389,7 @@ module dmp_hsr_dup_table_checker
     if (decided_s2) begin
       history_cycle_q[0] <= cycle_q;
       for (int index = 1; index < HISTORY; index++)
-        history_cycle_q[index] <= history_cycle_q[index-1];
+      history_cycle_q[index] <= history_cycle_q[index-1];
       history_kind_q    <= {history_kind_q[HISTORY-2:0], token_s2.kind};
       history_tag_q     <= {history_tag_q[HISTORY-2:0], key_tag_s2};
       history_address_q <= {history_address_q[HISTORY-2:0], address_s2};
@@ -428,11 +428,10 @@ module dmp_hsr_dup_table_checker
     }
     outcome_by_kind: cross outcome_cp, kind_cp;
     outcome_by_mode: cross outcome_cp, mode_cp;
-    evict_cp: coverpoint {result_s2.events.live_evict, unique_count != 0}
-        iff (rst_n && lookup_active && lookup_outcome == LOOKUP_INSERT_EVICT) {
-      bins complete = {2'b00};
-      bins live_waiting = {2'b10};
-      bins live_one_lan = {2'b11};
+    evict_cp: coverpoint {
+      result_s2.events.live_evict, unique_count != 0
+    } iff (rst_n && lookup_active && lookup_outcome == LOOKUP_INSERT_EVICT) {
+      bins complete = {2'b00}; bins live_waiting = {2'b10}; bins live_one_lan = {2'b11};
     }
     expired_reuse_cp: coverpoint unique_count != 0
         iff (rst_n && lookup_active && lookup_outcome == LOOKUP_INSERT_EXPIRED) {
@@ -497,16 +496,18 @@ module dmp_hsr_dup_table_checker
     sweep_unique_cp: coverpoint unique_count iff (rst_n && sweep_active) {
       bins one = {1}; bins several = {[2 : NUM_WAYS - 1]}; bins full_bucket = {NUM_WAYS};
     }
-    host_read_cp: coverpoint {forward_s2, same_period_write, table_open_s2}
-        iff (rst_n && host_read_s2) {
+    host_read_cp: coverpoint {
+      forward_s2, same_period_write, table_open_s2
+    } iff (rst_n && host_read_s2) {
       bins plain = {3'b001};
       bins after_write_in_period = {3'b011};
       bins after_write_back = {3'b111};
       bins during_flush = {3'b000, 3'b010, 3'b100, 3'b110};
     }
     read_then_token_cp: coverpoint read_then_token iff (rst_n) {bins same_bucket = {1'b1};}
-    flush_cp: coverpoint {writeback_dropped, decided_s2 && !table_open_s2}
-        iff (rst_n && table_regs_flush_busy) {
+    flush_cp: coverpoint {
+      writeback_dropped, decided_s2 && !table_open_s2
+    } iff (rst_n && table_regs_flush_busy) {
       bins token_disabled = {2'b01}; bins write_back_dropped = {2'b10, 2'b11};
     }
     expiry_cp: coverpoint {
@@ -528,8 +529,9 @@ module dmp_hsr_dup_table_checker
         iff (rst_n && lookup_active && lookup_outcome == LOOKUP_HIT) {
       bins stamped_before_wrap = {1'b1};
     }
-    seq_cp: coverpoint {seq_take_s2 && key_seq_s2 == '1, seq_load_s2 && seq_write_pending_q}
-        iff (rst_n) {
+    seq_cp: coverpoint {
+      seq_take_s2 && key_seq_s2 == '1, seq_load_s2 && seq_write_pending_q
+    } iff (rst_n) {
       bins counter_wraps = {2'b10}; bins written_value_loaded = {2'b01};
     }
   endgroup

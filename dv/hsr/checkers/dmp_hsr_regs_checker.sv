@@ -267,32 +267,28 @@ module dmp_hsr_regs_checker
 
   covergroup hsr_apb_cg @(posedge clk);
     option.per_instance = 1;
-    access_cp: coverpoint {pwrite, pslverr} iff (rst_n && pready) {
+    access_cp: coverpoint {
+      pwrite, pslverr
+    } iff (rst_n && pready) {
       bins read = {2'b00};
       bins read_error = {2'b01};
       bins write = {2'b10};
       bins write_error = {2'b11};
     }
     unlisted_cp: coverpoint error_cause[ERROR_UNLISTED] iff (pslverr) {bins refused = {1'b1};}
-    misaligned_cp: coverpoint error_cause[ERROR_MISALIGNED] iff (pslverr) {
-      bins refused = {1'b1};
-    }
+    misaligned_cp: coverpoint error_cause[ERROR_MISALIGNED] iff (pslverr) {bins refused = {1'b1};}
     read_only_cp: coverpoint error_cause[ERROR_READ_ONLY] iff (pslverr) {bins refused = {1'b1};}
     partial_strobe_cp: coverpoint error_cause[ERROR_PARTIAL_STROBE] iff (pslverr) {
       bins refused = {1'b1};
     }
-    ctrl_locked_cp: coverpoint error_cause[ERROR_CTRL_LOCKED] iff (pslverr) {
-      bins refused = {1'b1};
-    }
+    ctrl_locked_cp: coverpoint error_cause[ERROR_CTRL_LOCKED] iff (pslverr) {bins refused = {1'b1};}
     enable_in_flush_cp: coverpoint error_cause[ERROR_ENABLE_IN_FLUSH] iff (pslverr) {
       bins refused = {1'b1};
     }
     forget_time_range_cp: coverpoint error_cause[ERROR_FORGET_TIME_RANGE] iff (pslverr) {
       bins refused = {1'b1};
     }
-    seq_locked_cp: coverpoint error_cause[ERROR_SEQ_LOCKED] iff (pslverr) {
-      bins refused = {1'b1};
-    }
+    seq_locked_cp: coverpoint error_cause[ERROR_SEQ_LOCKED] iff (pslverr) {bins refused = {1'b1};}
     cmd_none_cp: coverpoint error_cause[ERROR_CMD_NONE] iff (pslverr) {bins refused = {1'b1};}
     cmd_both_cp: coverpoint error_cause[ERROR_CMD_BOTH] iff (pslverr) {bins refused = {1'b1};}
     read_not_ready_cp: coverpoint error_cause[ERROR_READ_NOT_READY] iff (pslverr) {
@@ -317,8 +313,12 @@ module dmp_hsr_regs_checker
       bins refused = {1'b1};
     }
     first_cycle_cp: coverpoint pready && !rst_last_q iff (rst_n) {bins access = {1'b1};}
-    command_cp: coverpoint {regs_table_flush_start, table_regs_read_valid,
-                            regs_table_seq_write_valid, regs_verdict_count_clear} iff (rst_n) {
+    command_cp: coverpoint {
+      regs_table_flush_start,
+      table_regs_read_valid,
+      regs_table_seq_write_valid,
+      regs_verdict_count_clear
+    } iff (rst_n) {
       bins flush = {4'b1000};
       bins read_data = {4'b0100};
       bins seq_write = {4'b0010};

@@ -50,7 +50,9 @@ module dmp_hsr_reset_checker
 
   covergroup hsr_reset_cg @(posedge clk);
     option.per_instance = 1;
-    state_cp: coverpoint {core_out_q, init_q, ready_q} iff (reset_start) {
+    state_cp: coverpoint {
+      core_out_q, init_q, ready_q
+    } iff (reset_start) {
       bins in_synchronizer = {3'b000, 3'b010};
       bins during_init = {3'b110};
       bins while_ready = {3'b101};
@@ -61,9 +63,7 @@ module dmp_hsr_reset_checker
     flush_cp: coverpoint flush_q iff (reset_start) {bins during_flush = {1'b1};}
     read_cp: coverpoint read_q iff (reset_start) {bins read_pending = {1'b1};}
     transfer_cp: coverpoint transfer_q iff (reset_start) {bins apb_transfer = {1'b1};}
-    taps_cp: coverpoint |tap_tvalid iff (reset_seen_q && !core_rst_n) {
-      bins beats_ignored = {1'b1};
-    }
+    taps_cp: coverpoint |tap_tvalid iff (reset_seen_q && !core_rst_n) {bins beats_ignored = {1'b1};}
   endgroup
 
   hsr_reset_cg reset_coverage = new();
@@ -71,17 +71,17 @@ module dmp_hsr_reset_checker
 endmodule
 
 bind dmp_hsr_top dmp_hsr_reset_checker u_reset_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .core_rst_n      (core_rst_n),
-    .ready           (ready),
-    .tap_tvalid      (tap_tvalid),
-    .psel            (psel),
-    .pready          (pready),
-    .init_active     (u_dup_table.u_control.init_active_q),
-    .flush_busy      (table_regs_flush_busy),
-    .read_busy       (u_regs.read_busy_q),
-    .parser_idle     ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .core_rst_n(core_rst_n),
+    .ready(ready),
+    .tap_tvalid(tap_tvalid),
+    .psel(psel),
+    .pready(pready),
+    .init_active(u_dup_table.u_control.init_active_q),
+    .flush_busy(table_regs_flush_busy),
+    .read_busy(u_regs.read_busy_q),
+    .parser_idle({
       g_parser[PORT_I].u_parser.frame_start,
       g_parser[PORT_B].u_parser.frame_start,
       g_parser[PORT_A].u_parser.frame_start

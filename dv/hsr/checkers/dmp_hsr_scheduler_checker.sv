@@ -299,10 +299,14 @@ module dmp_hsr_scheduler_checker
     overtaken_cp: coverpoint head_overtaken iff (rst_n && (|head_overtaken)) {
       bins a = {2'b01}; bins b = {2'b10};
     }
-    host_read_cp: coverpoint {sched_regs_read_taken, read_deferred} iff (rst_n && maint_next) {
+    host_read_cp: coverpoint {
+      sched_regs_read_taken, read_deferred
+    } iff (rst_n && maint_next) {
       bins taken = {2'b10}; bins deferred_to_sweep = {2'b01};
     }
-    replaced_cp: coverpoint {head_replaced, end_replaced} iff (rst_n) {
+    replaced_cp: coverpoint {
+      head_replaced, end_replaced
+    } iff (rst_n) {
       bins head = {2'b10, 2'b11}; bins end_kind = {2'b01, 2'b11};
     }
     all_pending_cp: coverpoint &expect_pending_q iff (rst_n) {bins five_pending = {1'b1};}

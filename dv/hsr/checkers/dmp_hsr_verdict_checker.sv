@@ -221,9 +221,9 @@ module dmp_hsr_verdict_checker
   ) |-> verdict_regs_counters == counters_last_q);
 
   // Cover points of the verdict ports and counters
-  logic [NUM_TAPS-1:0][1:0] end_route;
-  logic                     count_meets_clear;
-  int unsigned              unique_step;
+  logic        [NUM_TAPS-1:0][1:0] end_route;
+  logic                            count_meets_clear;
+  int unsigned                     unique_step;
 
   // Route of each end verdict as {forward, deliver}
   always_comb begin
@@ -300,7 +300,9 @@ module dmp_hsr_verdict_checker
     head_with_end_cp: coverpoint (|verdict_head_valid) && (|verdict_end_valid) iff (rst_n) {
       bins same_cycle = {1'b1};
     }
-    several_ends_cp: coverpoint $countones(verdict_end_valid) iff (rst_n) {
+    several_ends_cp: coverpoint $countones(
+        verdict_end_valid
+    ) iff (rst_n) {
       bins two = {2}; bins three = {3};
     }
   endgroup

@@ -11,8 +11,8 @@ class hsr_top_beat_gaps extends dmp_hsr_top_test;
   function void add_gaps(dmp_hsr_tap_job job, int percent);
     job.gap_percent = percent;
     job.gaps_before[job.seq_beat()] = $urandom_range(1, 5);
-    job.gaps_before[job.beats() - 1] = $urandom_range(1, 5);
-    if ($urandom_range(0, 3) == 0) job.gaps_before[job.seq_beat() + 1] = $urandom_range(1, 3);
+    job.gaps_before[job.beats()-1] = $urandom_range(1, 5);
+    if ($urandom_range(0, 3) == 0) job.gaps_before[job.seq_beat()+1] = $urandom_range(1, 3);
   endfunction
 
   function dmp_hsr_frame copy_of(bit prp_mode, bit [47:0] source, bit [15:0] seq, int length,
@@ -64,8 +64,13 @@ class hsr_top_beat_gaps extends dmp_hsr_top_test;
     env.read_counters();
     env.check_table(24);
     fcs = 1'b0;
-    progress($sformatf("%0d pairs with gaps in %s, cut-through %0d, FCS %0d", PAIRS,
-                       prp_mode ? "PRP" : "HSR", cut_through, with_fcs));
+    progress($sformatf(
+             "%0d pairs with gaps in %s, cut-through %0d, FCS %0d",
+             PAIRS,
+             prp_mode ? "PRP" : "HSR",
+             cut_through,
+             with_fcs
+             ));
   endtask
 
   task body();

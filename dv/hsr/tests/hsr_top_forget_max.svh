@@ -33,7 +33,7 @@ class hsr_top_forget_max extends dmp_hsr_top_test;
     env.reset(8);
     env.wait_ready();
     ready = env.model.ready_cycle;
-    unit = env.model.stamp_unit;
+    unit  = env.model.stamp_unit;
     if (unit * LATE_AGE > 2_000_000) begin
       dmp_hsr_report::error(env.cycle(), "this test needs a bench with a short stamp unit");
       return;
@@ -53,11 +53,11 @@ class hsr_top_forget_max extends dmp_hsr_top_test;
     for (int k = 0; k < KEYS; k++) begin
       env.host.read_bucket(buckets[k], words);
       stamps[k] = int'(words[3][AGE_W-1:0]);
-      check(words[2][5:0] == 6'b100110, $sformatf("key %0d has flags %06b, expected 100110", k,
-                                                  words[2][5:0]));
+      check(words[2][5:0] == 6'b100110, $sformatf(
+            "key %0d has flags %06b, expected 100110", k, words[2][5:0]));
     end
-    progress($sformatf("%0d keys seen on A, FORGET_TIME %0d units of %0d cycles", KEYS,
-                       FORGET_MAX, unit));
+    progress($sformatf(
+             "%0d keys seen on A, FORGET_TIME %0d units of %0d cycles", KEYS, FORGET_MAX, unit));
 
     // Copies on B of keys 0 to 2 just before expiry, of keys 3 to 5 just after it, with the
     // head token decided in the stamp unit of the age given
@@ -79,8 +79,8 @@ class hsr_top_forget_max extends dmp_hsr_top_test;
 
     // Wait a whole sweep past the last expiry: every old entry is freed, the copies of keys
     // 3 to 5 stay, and the five entries seen on A only are counted
-    env.wait_until(ready + longint'(stamps[KEYS-1] + FORGET_MAX) * unit +
-                   2 * NUM_BUCKETS * SLOT_PERIOD + 100);
+    env.wait_until(
+        ready + longint'(stamps[KEYS-1] + FORGET_MAX) * unit + 2 * NUM_BUCKETS * SLOT_PERIOD + 100);
     for (int k = 0; k < KEYS; k++) begin
       int used = 0;
       int copies = 0;
@@ -90,8 +90,11 @@ class hsr_top_forget_max extends dmp_hsr_top_test;
         if (words[4*w+2][5:0] == 6'b011010) copies++;
       end
       check(used == copies && copies == (k >= 3 && k < 6 ? 1 : 0), $sformatf(
-            "bucket of key %0d holds %0d entries after the sweep, %0d of them the copy on B", k,
-            used, copies));
+            "bucket of key %0d holds %0d entries after the sweep, %0d of them the copy on B",
+            k,
+            used,
+            copies
+            ));
     end
     expect_counter(CNT_UNIQUE_A, 5);
     expect_counter(CNT_UNIQUE_B, 0);

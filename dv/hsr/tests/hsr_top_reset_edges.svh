@@ -14,16 +14,25 @@ class hsr_top_reset_edges extends dmp_hsr_top_test;
                  output bit [31:0] rdata, output bit error);
     env.wait_until(access_cycle - 1);
     env.host.access(write, addr, wdata, 4'hF, rdata, error);
-    check(env.host.last_access == access_cycle,
-          $sformatf("access to 0x%03h meant for cycle %0d came in cycle %0d", addr, access_cycle,
-                    env.host.last_access));
+    check(env.host.last_access == access_cycle, $sformatf(
+          "access to 0x%03h meant for cycle %0d came in cycle %0d",
+          addr,
+          access_cycle,
+          env.host.last_access
+          ));
   endtask
 
   task expect_read(bit [11:0] addr, bit [31:0] mask, bit [31:0] expected, string what);
     bit [31:0] data;
     env.host.read(addr, data);
-    check((data & mask) == expected, $sformatf("%s: read 0x%08h from 0x%03h, expected 0x%08h under mask 0x%08h",
-                                               what, data, addr, expected, mask));
+    check((data & mask) == expected, $sformatf(
+          "%s: read 0x%08h from 0x%03h, expected 0x%08h under mask 0x%08h",
+          what,
+          data,
+          addr,
+          expected,
+          mask
+          ));
   endtask
 
   // Release reset and return the cycle in which ready will rise
@@ -53,7 +62,8 @@ class hsr_top_reset_edges extends dmp_hsr_top_test;
     case (round)
       0: begin
         access_at(ready_cycle - 1, 1'b0, REG_STATUS, 32'h0, data, error);
-        check(!error && data[0] == 1'b0, $sformatf("STATUS 0x%08h in the cycle before ready", data));
+        check(!error && data[0] == 1'b0, $sformatf("STATUS 0x%08h in the cycle before ready", data
+              ));
         access_at(ready_cycle + 1, 1'b1, REG_TABLE_CMD, 32'h0001_0007, data, error);
         check(!error, "READ refused in the cycle after ready rose");
       end
@@ -128,7 +138,7 @@ class hsr_top_reset_edges extends dmp_hsr_top_test;
     expect_read(REG_STATUS, 32'h7, 32'h1, "STATUS after a reset that cut a flush");
     for (int i = 0; i < 8; i++) begin
       bit [47:0] source = node(60 + i);
-      bit [9:0] target = 10'(1016 + i);
+      bit [ 9:0] target = 10'(1016 + i);
       buckets.push_back(int'(target));
       void'(env.send(PORT_A, hsr(source, dmp_hsr_seq_in_bucket(source, 6'(i), target))));
     end
@@ -139,8 +149,10 @@ class hsr_top_reset_edges extends dmp_hsr_top_test;
     foreach (buckets[i]) begin
       env.host.read_bucket(buckets[i], words);
       check(words[2][5:0] == 6'b100110, $sformatf(
-            "bucket %0d way 0 flags %06b after the cut flush, expected 100110", buckets[i],
-            words[2][5:0]));
+            "bucket %0d way 0 flags %06b after the cut flush, expected 100110",
+            buckets[i],
+            words[2][5:0]
+            ));
     end
     progress("reset during a flush leaves no flush running");
 
@@ -176,12 +188,12 @@ class hsr_top_reset_edges extends dmp_hsr_top_test;
     env.host.write(REG_COUNT_CLEAR, 32'h1, 1, 4'h1);
     env.host.write(REG_COUNT_CLEAR, 32'h1, 1, 4'hE);
     for (int c = 0; c < NUM_COUNTERS; c++)
-      expect_read(REG_COUNTERS + 12'(4 * c), 32'hFFFF_FFFF, kept[c],
-                  $sformatf("counter %0d after COUNT_CLEAR writes that must not clear", c));
+      expect_read(REG_COUNTERS + 12'(4 * c), 32'hFFFF_FFFF, kept[c], $sformatf(
+                  "counter %0d after COUNT_CLEAR writes that must not clear", c));
     env.host.write(REG_COUNT_CLEAR, 32'h1);
     for (int c = 0; c < NUM_COUNTERS; c++)
-      expect_read(REG_COUNTERS + 12'(4 * c), 32'hFFFF_FFFF, 32'h0,
-                  $sformatf("counter %0d after COUNT_CLEAR", c));
+      expect_read(REG_COUNTERS + 12'(4 * c), 32'hFFFF_FFFF, 32'h0, $sformatf(
+                  "counter %0d after COUNT_CLEAR", c));
     progress("COUNT_CLEAR with bit 0 clear and with partial strobes changes nothing");
 
     // IRQ_STATUS bits cleared one at a time
@@ -231,8 +243,8 @@ class hsr_top_reset_edges extends dmp_hsr_top_test;
     env.wait_ready();
     expect_read(REG_CTRL, 32'hFFFF_FFFF, 32'h4, "CTRL after reset");
     for (int c = 0; c < NUM_COUNTERS; c++)
-      expect_read(REG_COUNTERS + 12'(4 * c), 32'hFFFF_FFFF, 32'h0,
-                  $sformatf("counter %0d after reset", c));
+      expect_read(REG_COUNTERS + 12'(4 * c), 32'hFFFF_FFFF, 32'h0, $sformatf(
+                  "counter %0d after reset", c));
     env.configure(1'b0);
     read_seq_counter(interlink_seq);
     stop_traffic = 1'b0;

@@ -10,7 +10,9 @@ class hsr_top_reset_random extends dmp_hsr_top_test;
   // Random access to a listed register in the first cycle out of reset
   task first_access();
     bit [31:0] data;
-    case ($urandom_range(0, 4))
+    case ($urandom_range(
+        0, 4
+    ))
       0: env.host.read(REG_ID, data);
       1: env.host.write(REG_OPTIONS, 32'($urandom_range(0, 31)));
       2: env.host.read(REG_COUNTERS + 12'(4 * $urandom_range(0, NUM_COUNTERS - 1)), data);
@@ -75,7 +77,7 @@ class hsr_top_reset_random extends dmp_hsr_top_test;
       end
       env.wait_ready();
       for (bit [11:0] offset = 12'h000; offset <= REG_COUNT_CLEAR; offset += 4)
-        env.host.read(offset, data);
+      env.host.read(offset, data);
       env.read_counters();
       for (int i = 0; i < 4; i++) env.read_bucket($urandom_range(0, NUM_BUCKETS - 1));
     end

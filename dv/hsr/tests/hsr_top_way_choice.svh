@@ -19,7 +19,7 @@ class hsr_top_way_choice extends dmp_hsr_top_test;
   // A source whose key with this SeqNr falls in the bucket
   function bit [47:0] source_for(bit [15:0] seq, int bucket, int first);
     for (int i = first; i < first + 200000; i++)
-      if (dmp_hsr_bucket(node(i), seq) == 10'(bucket)) return node(i);
+    if (dmp_hsr_bucket(node(i), seq) == 10'(bucket)) return node(i);
     dmp_hsr_report::error(env.cycle(), $sformatf("no source found for bucket %0d", bucket));
     return '0;
   endfunction
@@ -36,10 +36,18 @@ class hsr_top_way_choice extends dmp_hsr_top_test;
     env.host.read_bucket(bucket, words);
     for (int w = 0; w < NUM_WAYS; w++) begin
       bit [TAG_W-1:0] tag = {words[4*w+1][TAG_W-33:0], words[4*w]};
-      check(words[4*w+2][5:0] == flags[w] && (flags[w] == 0 || tag == {sources[w],
-                                                                     seqs[w][15:10]}),
-            $sformatf("%s: way %0d holds tag %014h flags %06b, expected %014h %06b", what, w,
-                      tag, words[4*w+2][5:0], {sources[w], seqs[w][15:10]}, flags[w]));
+      check(words[4*w+2][5:0] == flags[w] && (flags[w] == 0 || tag == {sources[w], seqs[w][15:10]}),
+            $sformatf(
+            "%s: way %0d holds tag %014h flags %06b, expected %014h %06b",
+            what,
+            w,
+            tag,
+            words[4*w+2][5:0],
+            {
+              sources[w], seqs[w][15:10]
+            },
+            flags[w]
+            ));
     end
   endtask
 
@@ -96,12 +104,12 @@ class hsr_top_way_choice extends dmp_hsr_top_test;
     counter(CNT_LIVE_EVICT, live[1]);
     counter(CNT_UNIQUE_A, unique_a[1]);
     counter(CNT_UNIQUE_B, unique_b[1]);
-    check(live[1] - live[0] == 2, $sformatf("CNT_LIVE_EVICT rose by %0d, expected 2",
-                                            live[1] - live[0]));
-    check(unique_a[1] - unique_a[0] == 1, $sformatf("CntUniqueA rose by %0d, expected 1",
-                                                    unique_a[1] - unique_a[0]));
-    check(unique_b[1] == unique_b[0], $sformatf("CntUniqueB rose by %0d, expected 0",
-                                                unique_b[1] - unique_b[0]));
+    check(live[1] - live[0] == 2, $sformatf(
+          "CNT_LIVE_EVICT rose by %0d, expected 2", live[1] - live[0]));
+    check(unique_a[1] - unique_a[0] == 1, $sformatf(
+          "CntUniqueA rose by %0d, expected 1", unique_a[1] - unique_a[0]));
+    check(unique_b[1] == unique_b[0], $sformatf(
+          "CntUniqueB rose by %0d, expected 0", unique_b[1] - unique_b[0]));
     for (int i = 0; i < 3; i++) begin
       sources[i] = newcomer[i];
       seqs[i] = newcomer_seq[i];
@@ -172,18 +180,18 @@ class hsr_top_way_choice extends dmp_hsr_top_test;
     counter(CNT_UNIQUE_A, unique_a[1]);
     counter(CNT_LIVE_EVICT, live[1]);
     check(env.cycle() < passed + NUM_BUCKETS * SLOT_PERIOD, "the sweeper came back too early");
-    check(unique_a[1] - unique_a[0] == 3, $sformatf("CntUniqueA rose by %0d, expected 3",
-                                                    unique_a[1] - unique_a[0]));
+    check(unique_a[1] - unique_a[0] == 3, $sformatf(
+          "CntUniqueA rose by %0d, expected 3", unique_a[1] - unique_a[0]));
     check(live[1] == live[0], "an insert with expired ways counted a live eviction");
 
     // The visit frees the two old entries and the three new ones, all expired by then
     env.wait_until(passed + NUM_BUCKETS * SLOT_PERIOD + 100);
     counter(CNT_UNIQUE_A, unique_a[2]);
     counter(CNT_UNIQUE_B, unique_b[2]);
-    check(unique_a[2] - unique_a[1] == 4, $sformatf("the visit counted %0d on A, expected 4",
-                                                    unique_a[2] - unique_a[1]));
-    check(unique_b[2] - unique_b[0] == 1, $sformatf("the visit counted %0d on B, expected 1",
-                                                    unique_b[2] - unique_b[0]));
+    check(unique_a[2] - unique_a[1] == 4, $sformatf(
+          "the visit counted %0d on A, expected 4", unique_a[2] - unique_a[1]));
+    check(unique_b[2] - unique_b[0] == 1, $sformatf(
+          "the visit counted %0d on B, expected 1", unique_b[2] - unique_b[0]));
     flags = '{default: 6'b0};
     expect_bucket(bucket, sources, seqs, flags, "after the visit");
     progress("expired ways reused lowest first, a free way before them");

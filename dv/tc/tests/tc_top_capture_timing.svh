@@ -21,8 +21,15 @@ class tc_top_capture_timing extends dmp_tc_top_test;
     bit error;
     env.host.access_at(cycle, 1'b0, address, 32'h0, data, error);
     if ((data & mask) != expected)
-      dmp_tc_report::error(env.cycle(), $sformatf("%s: 0x%03h reads 0x%08h in cycle %0d, expected 0x%08h under mask 0x%08h",
-                                                  what, address, data, cycle, expected, mask));
+      dmp_tc_report::error(env.cycle(), $sformatf(
+                           "%s: 0x%03h reads 0x%08h in cycle %0d, expected 0x%08h under mask 0x%08h",
+                           what,
+                           address,
+                           data,
+                           cycle,
+                           expected,
+                           mask
+                           ));
   endtask
 
   // Read every record once the last one is readable
@@ -51,13 +58,13 @@ class tc_top_capture_timing extends dmp_tc_top_test;
         empty_queue(entered);
       end
       1: begin
-        expect_read(entered + shift, REG_CAPTURE_LEVEL, 32'hFFFF_FFFF, 32'(readable),
-                    $sformatf("port %0d, CAPTURE_LEVEL at t' + %0d", p, shift));
+        expect_read(entered + shift, REG_CAPTURE_LEVEL, 32'hFFFF_FFFF, 32'(readable), $sformatf(
+                    "port %0d, CAPTURE_LEVEL at t' + %0d", p, shift));
         empty_queue(entered);
       end
       2: begin
-        expect_read(entered + shift, REG_INT_STATUS, 32'h1, 32'(readable),
-                    $sformatf("port %0d, INT_STATUS.CAPTURE_LEVEL at t' + %0d", p, shift));
+        expect_read(entered + shift, REG_INT_STATUS, 32'h1, 32'(readable), $sformatf(
+                    "port %0d, INT_STATUS.CAPTURE_LEVEL at t' + %0d", p, shift));
         empty_queue(entered);
       end
       default: begin
@@ -65,8 +72,8 @@ class tc_top_capture_timing extends dmp_tc_top_test;
         env.host.access_at(entered + shift, 1'b1, REG_COMMAND, 32'h1 << COMMAND_CAPTURE_POP,
                            ignored, error);
         expect_read(entered + shift + 2, REG_CAPTURE_LEVEL, 32'hFFFF_FFFF,
-                    32'(shift + 2 >= READABLE_AFTER && !readable),
-                    $sformatf("port %0d, CAPTURE_LEVEL after a pop at t' + %0d", p, shift));
+                    32'(shift + 2 >= READABLE_AFTER && !readable), $sformatf(
+                    "port %0d, CAPTURE_LEVEL after a pop at t' + %0d", p, shift));
         empty_queue(entered);
       end
     endcase
@@ -77,8 +84,7 @@ class tc_top_capture_timing extends dmp_tc_top_test;
     env.host.write(REG_RX_CAPTURE_MASK, 32'hF);
     env.host.write(REG_INT_MASK, 32'h1);
     for (int kind = 0; kind < 4; kind++)
-      for (int shift = 1; shift <= 6; shift++)
-        trial((kind * 3 + shift) % NUM_PORTS, kind, shift);
+      for (int shift = 1; shift <= 6; shift++) trial((kind * 3 + shift) % NUM_PORTS, kind, shift);
     wrap_up();
     measure($sformatf("tc_capture_timing_trials=%0d records=%0d", trials, env.records.size()));
   endtask

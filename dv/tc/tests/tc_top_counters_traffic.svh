@@ -25,20 +25,53 @@ class tc_top_counters_traffic extends dmp_tc_top_test;
     dmp_tc_frame frame;
     dmp_tc_packet packet;
     if (kind < 50)
-      frame = message(4'($urandom_range(0, 3)), 16'($urandom), 8'd0, $urandom_range(0, 3),
-                      $urandom_range(60, 100));
+      frame = message(
+          4'($urandom_range(
+              0, 3
+          )),
+          16'($urandom),
+          8'd0,
+          $urandom_range(
+              0, 3
+          ),
+          $urandom_range(
+              60, 100)
+      );
     else if (kind < 65) frame = message(4'($urandom_range(8, 13)), 16'($urandom));
     else frame = plain($urandom_range(60, 160));
     if ($urandom_range(0, 9) == 0) frame.fcs_corrupt = 1'b1;
     if ($urandom_range(0, 5) == 0) begin
-      dmp_tc_tx_job job = env.send_host(p, frame.octets(), 1'($urandom), 1'($urandom),
-                                        env.host_time(), env.model.epoch,
-                                        $urandom_range(0, 3) != 0, -1.0, 0, "host frame");
+      dmp_tc_tx_job job = env.send_host(
+          p,
+          frame.octets(),
+          1'($urandom),
+          1'($urandom),
+          env.host_time(),
+          env.model.epoch,
+          $urandom_range(
+              0, 3
+          ) != 0,
+          -1.0,
+          0,
+          "host frame"
+      );
       if ($urandom_range(0, 7) == 0) job.tuser_beat = $urandom_range(0, job.beats() - 1);
       return;
     end
-    packet = env.send(p, frame.octets(), $urandom_range(0, 3) == 0 ? others(p) :
-                      only(other_port(p)), "traffic", $urandom_range(20, 700));
+    packet = env.send(
+        p,
+        frame.octets(),
+        $urandom_range(
+            0, 3
+        ) == 0 ? others(
+            p
+        ) : only(
+            other_port(p)
+        ),
+        "traffic",
+        $urandom_range(
+            20, 700)
+    );
     if ($urandom_range(0, 11) == 0) packet.error_beat = $urandom_range(0, 12);
   endtask
 
@@ -51,14 +84,19 @@ class tc_top_counters_traffic extends dmp_tc_top_test;
 
   // Counters never go down between two clears; the model checks every value
   task reader();
-    bit [11:0] extra[] = '{REG_TOD_STEP_COUNT, REG_CAPTURE_DROP_COUNT, REG_INT_STATUS,
-                           REG_CAPTURE_LEVEL, REG_TOD_EPOCH};
+    bit [11:0] extra[] = '{
+        REG_TOD_STEP_COUNT,
+        REG_CAPTURE_DROP_COUNT,
+        REG_INT_STATUS,
+        REG_CAPTURE_LEVEL,
+        REG_TOD_EPOCH
+    };
     while (reading) begin
       bit [31:0] data;
       bit [11:0] address;
       int choice = $urandom_range(0, 99);
-      if (choice < 70) address = counters[$urandom_range(0, counters.size() - 1)];
-      else address = extra[$urandom_range(0, extra.size() - 1)];
+      if (choice < 70) address = counters[$urandom_range(0, counters.size()-1)];
+      else address = extra[$urandom_range(0, extra.size()-1)];
       env.host.read(address, data);
       reads++;
 
@@ -69,7 +107,10 @@ class tc_top_counters_traffic extends dmp_tc_top_test;
         if (last_value.exists(address) && data < last_value[address])
           dmp_tc_report::error(env.cycle(), $sformatf(
                                "counter 0x%03h went down from %0d to %0d without a clear",
-                               address, last_value[address], data));
+                               address,
+                               last_value[address],
+                               data
+                               ));
         last_value[address] = data;
       end
       if (clearing && reads % 97 == 0) begin
@@ -101,31 +142,49 @@ class tc_top_counters_traffic extends dmp_tc_top_test;
     env.host.write(REG_COMMAND, 32'h1 << COMMAND_CLEAR_COUNTERS);
     for (int p = 0; p < NUM_PORTS; p++)
       for (int i = 0; i < per_port; i++) begin
-        dmp_tc_frame frame = i % 3 == 0 ? plain(70) :
-            message(4'(i % 4), sequence_of(p, 4'(i % 4)), 8'd0, i % 4);
+        dmp_tc_frame frame = i % 3 == 0 ? plain(
+            70
+        ) : message(
+            4'(i % 4), sequence_of(p, 4'(i % 4)), 8'd0, i % 4
+        );
         frame.fcs_corrupt = i % 5 == 1;
         damaged_expected[p] += int'(frame.fcs_corrupt);
-        void'(env.send_host(p, frame.octets(), i % 2 == 0, 1'b0, env.host_time(),
-                            env.model.epoch, i % 7 != 3, -1.0, 0, "counted frame"));
+        void'(env.send_host(
+            p,
+            frame.octets(),
+            i % 2 == 0,
+            1'b0,
+            env.host_time(),
+            env.model.epoch,
+            i % 7 != 3,
+            -1.0,
+            0,
+            "counted frame"
+        ));
       end
     env.drain();
     for (int p = 0; p < NUM_PORTS; p++) begin
       int total = 0;
-      for (int offset = REG_PORT_CNT_CORRECTED; offset <= REG_PORT_CNT_SATURATED; offset += 4)
-      begin
+      for (int offset = REG_PORT_CNT_CORRECTED; offset <= REG_PORT_CNT_SATURATED; offset += 4) begin
         env.host.read(port_register(p, offset), data);
         total += int'(data);
       end
       env.host.read(port_register(p, REG_PORT_CNT_DAMAGED), data);
-      progress($sformatf("port %0d: %0d frames counted once each of %0d, %0d damaged of %0d",
-                         p, total, per_port, data, damaged_expected[p]));
+      progress($sformatf(
+               "port %0d: %0d frames counted once each of %0d, %0d damaged of %0d",
+               p,
+               total,
+               per_port,
+               data,
+               damaged_expected[p]
+               ));
       if (total != per_port)
         dmp_tc_report::error(env.cycle(), $sformatf(
                              "port %0d: %0d frames counted, %0d left", p, total, per_port));
       if (data != damaged_expected[p])
-        dmp_tc_report::error(env.cycle(), $sformatf(
-                             "port %0d: CNT_DAMAGED %0d, %0d frames had a bad FCS",
-                             p, data, damaged_expected[p]));
+        dmp_tc_report::error(
+            env.cycle(), $sformatf(
+            "port %0d: CNT_DAMAGED %0d, %0d frames had a bad FCS", p, data, damaged_expected[p]));
     end
   endtask
 
@@ -143,8 +202,8 @@ class tc_top_counters_traffic extends dmp_tc_top_test;
     env.host.write(REG_INT_MASK, 32'h3F);
 
     progress("counters read, cleared and status bits cleared under traffic");
-    reading = 1'b1;
-    popping = 1'b1;
+    reading  = 1'b1;
+    popping  = 1'b1;
     clearing = 1'b1;
     fork
       reader();
@@ -170,16 +229,22 @@ class tc_top_counters_traffic extends dmp_tc_top_test;
     env.host.write(REG_CAPTURE_THRESHOLD, 32'd1024);
     env.host.write(REG_COMMAND, 32'h1 << COMMAND_CLEAR_COUNTERS);
     last_value.delete();
-    reading = 1'b1;
-    popping = 1'b0;
+    reading  = 1'b1;
+    popping  = 1'b0;
     clearing = 1'b0;
     fork
       reader();
       begin
         for (int i = 0; i < 150; i++) begin
           for (int p = 0; p < NUM_PORTS; p++)
-            void'(env.send(p, message(4'($urandom_range(0, 3)), 16'($urandom)).octets(), '0,
-                           "event for the queue"));
+          void'(env.send(
+              p,
+              message(
+                  4'($urandom_range(0, 3)), 16'($urandom)
+              ).octets(),
+              '0,
+              "event for the queue"
+          ));
           if (i == 135) begin
             progress("host pops while the queue is full and records keep coming");
             popping = 1'b1;
@@ -193,10 +258,12 @@ class tc_top_counters_traffic extends dmp_tc_top_test;
       end
     join
     env.host.read(REG_CAPTURE_DROP_COUNT, data);
-    progress($sformatf("%0d records dropped in all, CAPTURE_DROP_COUNT %0d in this phase",
-                       env.model.records_dropped, data));
-    if (env.model.records_dropped == 0)
-      dmp_tc_report::error(env.cycle(), "the queue never filled");
+    progress($sformatf(
+             "%0d records dropped in all, CAPTURE_DROP_COUNT %0d in this phase",
+             env.model.records_dropped,
+             data
+             ));
+    if (env.model.records_dropped == 0) dmp_tc_report::error(env.cycle(), "the queue never filled");
     env.read_records();
 
     progress("frames counted exactly once");
@@ -206,7 +273,12 @@ class tc_top_counters_traffic extends dmp_tc_top_test;
     wrap_up();
     measure($sformatf(
             "tc_counters_traffic_reads=%0d clears=%0d status_clears=%0d pops=%0d frames=%0d dropped=%0d",
-            reads, clears, status_clears, pops, env.model.frames_checked,
-            env.model.records_dropped));
+            reads,
+            clears,
+            status_clears,
+            pops,
+            env.model.frames_checked,
+            env.model.records_dropped
+            ));
   endtask
 endclass

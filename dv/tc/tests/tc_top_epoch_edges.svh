@@ -27,12 +27,17 @@ class tc_top_epoch_edges extends dmp_tc_top_test;
     env.wait_cycles(12);
     env.host.read(REG_TOD_STEP_COUNT, count_after);
     checks++;
-    progress($sformatf("increment 0x%016h (%s): %0d steps counted", increment, what,
-                       count_after - count_before));
+    progress(
+        $sformatf(
+        "increment 0x%016h (%s): %0d steps counted", increment, what, count_after - count_before));
     if (count_after - count_before != 32'(expect_step))
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "increment 0x%016h (%s) counted %0d steps, expected %0d",
-                           increment, what, count_after - count_before, expect_step));
+                           increment,
+                           what,
+                           count_after - count_before,
+                           expect_step
+                           ));
   endtask
 
   // One-step host Sync whose MAC acceptance a is known; tod_ns steps in cycle a + shift
@@ -47,28 +52,50 @@ class tc_top_epoch_edges extends dmp_tc_top_test;
     env.read_epoch(epoch);
     release_cycle = env.cycle() + 20;
     accept = release_cycle + DELAY_CYCLES;
-    void'(env.send_host(p, message(MSG_SYNC, 16'(100 + shift)).octets(), 1'b1, 1'b0,
-                        env.host_time(), epoch, 1'b1, -1.0, release_cycle,
-                        "Sync with a step next to its egress"));
+    void'(env.send_host(
+        p,
+        message(
+            MSG_SYNC, 16'(100 + shift)
+        ).octets(),
+        1'b1,
+        1'b0,
+        env.host_time(),
+        epoch,
+        1'b1,
+        -1.0,
+        release_cycle,
+        "Sync with a step next to its egress"
+    ));
     env.tod.step_at(accept + shift, size);
     expected_steps++;
     env.wait_until(accept + 80);
     read_port(p, REG_PORT_CNT_CORRECTED, corrected_after);
     read_port(p, REG_PORT_CNT_SATURATED, saturated_after);
     checks++;
-    progress($sformatf("port %0d: step of %0d ns in cycle a + (%0d), corrected %0d, saturated %0d",
-                       p, size, shift, corrected_after - corrected_before,
-                       saturated_after - saturated_before));
+    progress($sformatf(
+             "port %0d: step of %0d ns in cycle a + (%0d), corrected %0d, saturated %0d",
+             p,
+             size,
+             shift,
+             corrected_after - corrected_before,
+             saturated_after - saturated_before
+             ));
     if (env.tx[p].frame.accept_cycle != accept)
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "port %0d: the MAC took the first beat in cycle %0d, not %0d",
-                           p, env.tx[p].frame.accept_cycle, accept));
+                           p,
+                           env.tx[p].frame.accept_cycle,
+                           accept
+                           ));
     if (saturated_after - saturated_before != 32'(expect_saturated) ||
         corrected_after - corrected_before != 32'(!expect_saturated))
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "port %0d: step in cycle a + (%0d) gave %0d corrected and %0d saturated",
-                           p, shift, corrected_after - corrected_before,
-                           saturated_after - saturated_before));
+                           p,
+                           shift,
+                           corrected_after - corrected_before,
+                           saturated_after - saturated_before
+                           ));
   endtask
 
   // Sync into a tap whose first beat comes in cycle n; tod_ns steps in cycle n + shift
@@ -89,16 +116,26 @@ class tc_top_epoch_edges extends dmp_tc_top_test;
     env.wait_until(first + 400);
     expected = shift <= 0 ? epoch + 2'd1 : epoch;
     checks++;
-    progress($sformatf("port %0d: step in cycle n + (%0d), stamp epoch %0d, expected %0d",
-                       p, shift, packet.stamp.epoch, expected));
+    progress($sformatf(
+             "port %0d: step in cycle n + (%0d), stamp epoch %0d, expected %0d",
+             p,
+             shift,
+             packet.stamp.epoch,
+             expected
+             ));
     if (packet.rx_first_cycle != first)
-      dmp_tc_report::error(env.cycle(), $sformatf(
-                           "port %0d: first beat in cycle %0d, not %0d",
-                           p, packet.rx_first_cycle, first));
+      dmp_tc_report::error(
+          env.cycle(), $sformatf(
+          "port %0d: first beat in cycle %0d, not %0d", p, packet.rx_first_cycle, first));
     if (!packet.stamp_seen || !packet.stamp.valid || packet.stamp.epoch != expected)
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "port %0d: step in cycle n + (%0d) gave stamp epoch %0d (valid %0d), expected %0d",
-                           p, shift, packet.stamp.epoch, packet.stamp.valid, expected));
+                           p,
+                           shift,
+                           packet.stamp.epoch,
+                           packet.stamp.valid,
+                           expected
+                           ));
   endtask
 
   task body();
@@ -141,9 +178,10 @@ class tc_top_epoch_edges extends dmp_tc_top_test;
     checks++;
     expected_steps += 40;
     if (count_after - count_before != 40)
-      dmp_tc_report::error(env.cycle(), $sformatf(
-                           "%0d steps counted in 40 cycles with every increment a step",
-                           count_after - count_before));
+      dmp_tc_report::error(
+          env.cycle(), $sformatf(
+          "%0d steps counted in 40 cycles with every increment a step", count_after - count_before
+          ));
     env.host.read(REG_TOD_EPOCH, count_after);
 
     progress("steps in the cycles around the MAC's acceptance a");
@@ -159,12 +197,16 @@ class tc_top_epoch_edges extends dmp_tc_top_test;
     end
 
     wrap_up();
-    measure($sformatf("tc_epoch_edges_checks=%0d steps=%0d saturated=%0d corrected=%0d",
-                      checks, env.model.steps_seen, env.model.frames_saturated,
-                      env.model.frames_corrected));
+    measure($sformatf(
+            "tc_epoch_edges_checks=%0d steps=%0d saturated=%0d corrected=%0d",
+            checks,
+            env.model.steps_seen,
+            env.model.frames_saturated,
+            env.model.frames_corrected
+            ));
     if (env.model.steps_seen != expected_steps)
-      dmp_tc_report::error(env.cycle(), $sformatf(
-                           "the model saw %0d steps, %0d were made",
-                           env.model.steps_seen, expected_steps));
+      dmp_tc_report::error(
+          env.cycle(), $sformatf(
+          "the model saw %0d steps, %0d were made", env.model.steps_seen, expected_steps));
   endtask
 endclass

@@ -25,7 +25,12 @@ class tc_top_event_timing extends dmp_tc_top_test;
     if (env.vif.sample.irq != |(data[5:0] & mask))
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "irq is %0d in cycle %0d after INT_STATUS read 0x%02h in cycle %0d with INT_MASK 0x%02h",
-                           env.vif.sample.irq, cycle + 1, data, cycle, mask));
+                           env.vif.sample.irq,
+                           cycle + 1,
+                           data,
+                           cycle,
+                           mask
+                           ));
   endtask
 
   // One host frame on port p whose tlast leaves in a known cycle L; the counter is read with
@@ -43,8 +48,18 @@ class tc_top_event_timing extends dmp_tc_top_test;
     env.host.read(port_register(p, offset), count_before);
     release_cycle = env.cycle() + 20;
     last = release_cycle + DELAY_CYCLES + BEATS - 1;
-    void'(env.send_host(p, frame.octets(), one_step, 1'b0, env.host_time(), env.model.epoch,
-                        stamp_valid, -1.0, release_cycle, what));
+    void'(env.send_host(
+        p,
+        frame.octets(),
+        one_step,
+        1'b0,
+        env.host_time(),
+        env.model.epoch,
+        stamp_valid,
+        -1.0,
+        release_cycle,
+        what
+    ));
     if (status_bit >= 0 && status_shift < count_shift)
       status_at(last + status_shift, 6'h3F, status);
     env.host.access_at(last + count_shift, 1'b0, port_register(p, offset), 32'h0, count_now, error);
@@ -52,23 +67,44 @@ class tc_top_event_timing extends dmp_tc_top_test;
       status_at(last + status_shift, 6'h3F, status);
     env.wait_cycles(10);
     checks++;
-    progress($sformatf("port %0d, %s: tlast left in cycle %0d, counter %0d -> %0d in cycle %0d",
-                       p, what, env.tx[p].frame.accept_cycle + BEATS - 1, count_before,
-                       count_now, last + count_shift));
+    progress($sformatf(
+             "port %0d, %s: tlast left in cycle %0d, counter %0d -> %0d in cycle %0d",
+             p,
+             what,
+             env.tx[p].frame.accept_cycle + BEATS - 1,
+             count_before,
+             count_now,
+             last + count_shift
+             ));
     if (env.tx[p].frame.accept_cycle + BEATS - 1 != last)
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "port %0d: the tlast left in cycle %0d, not %0d",
-                           p, env.tx[p].frame.accept_cycle + BEATS - 1, last));
+                           p,
+                           env.tx[p].frame.accept_cycle + BEATS - 1,
+                           last
+                           ));
     count_expected = count_shift >= COUNT_DELAY ? count_before + 1 : count_before;
     if (count_now != count_expected)
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "port %0d, %s: counter 0x%03h reads %0d %0d cycles after the tlast left, expected %0d",
-                           p, what, port_register(p, offset), count_now, count_shift,
-                           count_expected));
+                           p,
+                           what,
+                           port_register(
+                               p, offset
+                           ),
+                           count_now,
+                           count_shift,
+                           count_expected
+                           ));
     if (status_bit >= 0 && status_shift >= STATUS_WINDOW && !status[status_bit])
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "port %0d, %s: INT_STATUS 0x%02h %0d cycles after the tlast left, bit %0d expected",
-                           p, what, status, status_shift, status_bit));
+                           p,
+                           what,
+                           status,
+                           status_shift,
+                           status_bit
+                           ));
   endtask
 
   task body();
@@ -85,17 +121,29 @@ class tc_top_event_timing extends dmp_tc_top_test;
       int count_shift;
       int status_shift;
       case (p / 2)
-        0: begin count_shift = 3; status_shift = 5; end
-        1: begin count_shift = 1; status_shift = 3; end
-        2: begin count_shift = 2; status_shift = 4; end
-        default: begin count_shift = 5; status_shift = 3; end
+        0: begin
+          count_shift  = 3;
+          status_shift = 5;
+        end
+        1: begin
+          count_shift  = 1;
+          status_shift = 3;
+        end
+        2: begin
+          count_shift  = 2;
+          status_shift = 4;
+        end
+        default: begin
+          count_shift  = 5;
+          status_shift = 3;
+        end
       endcase
-      frame_case(p, "plain frame", REG_PORT_CNT_UNCHANGED, -1, plain(64), 1'b0, 1'b1,
-                 count_shift, status_shift);
-      frame_case(p + 1, "one-step Sync", REG_PORT_CNT_CORRECTED, -1,
-                 message(MSG_SYNC, 16'(p)), 1'b1, 1'b1, count_shift, status_shift);
-      frame_case(p, "Sync with an invalid stamp", REG_PORT_CNT_SATURATED, INT_SATURATED,
-                 message(MSG_SYNC, 16'(p + 1)), 1'b1, 1'b0, count_shift, status_shift);
+      frame_case(p, "plain frame", REG_PORT_CNT_UNCHANGED, -1, plain(64), 1'b0, 1'b1, count_shift,
+                 status_shift);
+      frame_case(p + 1, "one-step Sync", REG_PORT_CNT_CORRECTED, -1, message(MSG_SYNC, 16'(p)),
+                 1'b1, 1'b1, count_shift, status_shift);
+      frame_case(p, "Sync with an invalid stamp", REG_PORT_CNT_SATURATED, INT_SATURATED, message(
+                 MSG_SYNC, 16'(p + 1)), 1'b1, 1'b0, count_shift, status_shift);
       frame = plain(64);
       frame.fcs_corrupt = 1'b1;
       frame_case(p + 1, "frame with a bad FCS", REG_PORT_CNT_DAMAGED, INT_DAMAGED, frame, 1'b0,
@@ -116,12 +164,16 @@ class tc_top_event_timing extends dmp_tc_top_test;
         step_cycle = env.cycle() + 10;
         env.tod.step_at(step_cycle, 1_000);
         if (mask) status_at(step_cycle + shift, 6'h08, data);
-        else env.host.access_at(step_cycle + shift, 1'b0, REG_TOD_STEP_COUNT, 32'h0, count_now,
-                                error);
+        else
+          env.host.access_at(step_cycle + shift, 1'b0, REG_TOD_STEP_COUNT, 32'h0, count_now, error);
         env.wait_cycles(8);
-        progress($sformatf("step in cycle %0d, %s read in cycle %0d: 0x%08h", step_cycle,
-                           mask ? "INT_STATUS" : "TOD_STEP_COUNT", step_cycle + shift,
-                           mask ? data : count_now - count_before));
+        progress($sformatf(
+                 "step in cycle %0d, %s read in cycle %0d: 0x%08h",
+                 step_cycle,
+                 mask ? "INT_STATUS" : "TOD_STEP_COUNT",
+                 step_cycle + shift,
+                 mask ? data : count_now - count_before
+                 ));
         if (shift == 3 && mask && !data[INT_TOD_STEP])
           dmp_tc_report::error(env.cycle(), "INT_STATUS.TOD_STEP not shown 3 cycles after a step");
         if (shift == 3 && !mask && count_now != count_before + 1)
@@ -129,7 +181,11 @@ class tc_top_event_timing extends dmp_tc_top_test;
       end
 
     wrap_up();
-    measure($sformatf("tc_event_timing_checks=%0d frames=%0d steps=%0d", checks,
-                      env.model.frames_checked, env.model.steps_seen));
+    measure($sformatf(
+            "tc_event_timing_checks=%0d frames=%0d steps=%0d",
+            checks,
+            env.model.frames_checked,
+            env.model.steps_seen
+            ));
   endtask
 endclass

@@ -45,8 +45,9 @@ class tc_top_message_types extends dmp_tc_top_test;
   endtask
 
   task from_host(int p, dmp_tc_octets_t octets, bit is_ptp, bit is_event, string kind);
-    void'(env.send_host(p, octets, 1'b1, 1'b1, env.host_time(), env.model.epoch, 1'b1, -1.0, 0,
-                        kind));
+    void'(env.send_host(
+        p, octets, 1'b1, 1'b1, env.host_time(), env.model.epoch, 1'b1, -1.0, 0, kind
+    ));
     frames_sent++;
     if (is_event) expected_corrected++;
     if (is_ptp) expected_tx_records++;
@@ -63,10 +64,9 @@ class tc_top_message_types extends dmp_tc_top_test;
     for (int t = 0; t < 16; t++)
       for (int tags = 0; tags < 4; tags++) begin
         int p = (t + tags) % NUM_PORTS;
-        through_switch(p, varied(4'(t), tags).octets(), t <= 3,
-                       $sformatf("messageType %0d", t));
-        from_host(p, varied(4'(t), tags).octets(), 1'b1, t <= 3,
-                  $sformatf("host messageType %0d", t));
+        through_switch(p, varied(4'(t), tags).octets(), t <= 3, $sformatf("messageType %0d", t));
+        from_host(p, varied(4'(t), tags).octets(), 1'b1, t <= 3, $sformatf("host messageType %0d", t
+                  ));
         env.wait_cycles(60);
       end
     env.drain();
@@ -104,7 +104,7 @@ class tc_top_message_types extends dmp_tc_top_test;
       for (int cut = 33; cut <= 34; cut++) begin
         dmp_tc_frame frame = varied(MSG_PDELAY_REQ, tags);
         frame.min_length = 0;
-        frame.truncate = header + cut - FCS_OCTETS;
+        frame.truncate   = header + cut - FCS_OCTETS;
         void'(env.send(tags * 2 + cut - 33, frame.octets(), '0, "cut header"));
         frames_sent++;
         if (cut == 34) expected_rx_records++;
@@ -118,15 +118,25 @@ class tc_top_message_types extends dmp_tc_top_test;
       else rx_records++;
     measure($sformatf(
             "tc_message_types_frames=%0d corrected=%0d rx_records=%0d tx_records=%0d stamps=%0d",
-            env.model.frames_checked, env.model.frames_corrected, rx_records, tx_records,
-            env.model.stamps_checked));
+            env.model.frames_checked,
+            env.model.frames_corrected,
+            rx_records,
+            tx_records,
+            env.model.stamps_checked
+            ));
     if (env.model.frames_corrected != expected_corrected)
-      dmp_tc_report::error(env.cycle(), $sformatf("%0d frames corrected, %0d event messages sent",
-                                                  env.model.frames_corrected,
-                                                  expected_corrected));
+      dmp_tc_report::error(env.cycle(), $sformatf(
+                           "%0d frames corrected, %0d event messages sent",
+                           env.model.frames_corrected,
+                           expected_corrected
+                           ));
     if (rx_records != expected_rx_records || tx_records != expected_tx_records)
       dmp_tc_report::error(env.cycle(), $sformatf(
                            "%0d receive and %0d transmit records read, expected %0d and %0d",
-                           rx_records, tx_records, expected_rx_records, expected_tx_records));
+                           rx_records,
+                           tx_records,
+                           expected_rx_records,
+                           expected_tx_records
+                           ));
   endtask
 endclass

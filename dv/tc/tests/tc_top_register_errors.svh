@@ -13,16 +13,31 @@ class tc_top_register_errors extends dmp_tc_top_test;
   // Every register a read can show, globals and all port blocks
   function void list_watched();
     bit [11:0] globals[] = '{
-        REG_ID, REG_CTRL, REG_DOMAIN, REG_MAX_RESIDENCE, REG_TOD_STEP_MIN, REG_TOD_STEP_MAX,
-        REG_TOD_STEP_COUNT, REG_TOD_EPOCH, REG_RX_CAPTURE_MASK, REG_INT_STATUS, REG_INT_MASK,
-        REG_CAPTURE_LEVEL, REG_CAPTURE_THRESHOLD, REG_CAPTURE_DROP_COUNT, REG_CAPTURE_WORD0,
-        REG_CAPTURE_WORD1, REG_CAPTURE_WORD2, REG_CAPTURE_WORD3};
+        REG_ID,
+        REG_CTRL,
+        REG_DOMAIN,
+        REG_MAX_RESIDENCE,
+        REG_TOD_STEP_MIN,
+        REG_TOD_STEP_MAX,
+        REG_TOD_STEP_COUNT,
+        REG_TOD_EPOCH,
+        REG_RX_CAPTURE_MASK,
+        REG_INT_STATUS,
+        REG_INT_MASK,
+        REG_CAPTURE_LEVEL,
+        REG_CAPTURE_THRESHOLD,
+        REG_CAPTURE_DROP_COUNT,
+        REG_CAPTURE_WORD0,
+        REG_CAPTURE_WORD1,
+        REG_CAPTURE_WORD2,
+        REG_CAPTURE_WORD3
+    };
     watched.delete();
     foreach (globals[i]) watched.push_back(globals[i]);
     for (int p = 0; p < NUM_PORTS; p++)
-      for (int offset = 0; offset <= REG_PORT_CNT_DAMAGED; offset += 4)
-        if (register_access(port_register(p, offset)) != ACCESS_NONE)
-          watched.push_back(port_register(p, offset));
+    for (int offset = 0; offset <= REG_PORT_CNT_DAMAGED; offset += 4)
+    if (register_access(port_register(p, offset)) != ACCESS_NONE)
+      watched.push_back(port_register(p, offset));
   endfunction
 
   function bit [11:0] port_register(int p, int offset);
@@ -54,12 +69,9 @@ class tc_top_register_errors extends dmp_tc_top_test;
     env.host.access(write, address, data, strobe, read_data, error);
     error_accesses++;
     if (!error)
-      dmp_tc_report::error(env.cycle(), $sformatf(
-                           "%s at 0x%03h with pstrb %h completed without pslverr",
-                           what,
-                           address,
-                           strobe
-                           ));
+      dmp_tc_report::error(
+          env.cycle(), $sformatf(
+          "%s at 0x%03h with pstrb %h completed without pslverr", what, address, strobe));
     if (write) take_snapshot(1'b1, $sformatf("%s at 0x%03h", what, address));
   endtask
 
@@ -69,7 +81,7 @@ class tc_top_register_errors extends dmp_tc_top_test;
     env.host.write(REG_RX_CAPTURE_MASK, 32'hF);
     env.switcher.drop_errored = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      dmp_tc_frame bad = message(MSG_SYNC, sequence_of(p, MSG_SYNC));
+      dmp_tc_frame  bad = message(MSG_SYNC, sequence_of(p, MSG_SYNC));
       dmp_tc_packet packet;
       bad.fcs_corrupt = 1'b1;
       grandmaster(p, 1'b0, only(other_port(p)));
@@ -81,7 +93,17 @@ class tc_top_register_errors extends dmp_tc_top_test;
     env.read_epoch(epoch);
     for (int p = 0; p < NUM_PORTS; p++)
       void'(env.send_host(
-          p, message(MSG_DELAY_REQ, 16'(p)).octets(), 1'b1, 1'b1, 48'h0, epoch, 1'b0, -1.0, 0,
+          p,
+          message(
+              MSG_DELAY_REQ, 16'(p)
+          ).octets(),
+          1'b1,
+          1'b1,
+          48'h0,
+          epoch,
+          1'b0,
+          -1.0,
+          0,
           "host frame with an invalid stamp"
       ));
     env.drain();
@@ -91,8 +113,14 @@ class tc_top_register_errors extends dmp_tc_top_test;
     // Fill the capture queue past its depth for CAPTURE_DROP
     for (int i = 0; i < CAPTURE_DEPTH / NUM_PORTS + 4; i++)
       for (int p = 0; p < NUM_PORTS; p++)
-        void'(env.send(p, message(MSG_PDELAY_REQ, sequence_of(p, MSG_PDELAY_REQ)).octets(), '0,
-                       "Pdelay_Req for the queue"));
+        void'(env.send(
+            p,
+            message(
+                MSG_PDELAY_REQ, sequence_of(p, MSG_PDELAY_REQ)
+            ).octets(),
+            '0,
+            "Pdelay_Req for the queue"
+        ));
     env.drain();
   endtask
 
@@ -123,8 +151,20 @@ class tc_top_register_errors extends dmp_tc_top_test;
 
     // A fragment without a start bit in the first cycle after reset, for RESET_DROP
     env.reset(8, first_cycle);
-    fragment = env.send_host(0, plain(40).octets(), 1'b0, 1'b0, 48'h0, 2'd0, 1'b1, -1.0,
-                             first_cycle, "fragment after reset");
+    fragment = env.send_host(
+        0,
+        plain(
+            40
+        ).octets(),
+        1'b0,
+        1'b0,
+        48'h0,
+        2'd0,
+        1'b1,
+        -1.0,
+        first_cycle,
+        "fragment after reset"
+    );
     fragment.sideband.start = 1'b0;
     env.wait_ready();
     env.configure();
@@ -134,12 +174,16 @@ class tc_top_register_errors extends dmp_tc_top_test;
     make_state();
     write_patterns();
     take_snapshot(1'b0, "");
-    progress($sformatf("snapshot of %0d registers, INT_STATUS 0x%02h, CAPTURE_LEVEL %0d",
-                       watched.size(), snapshot[REG_INT_STATUS], snapshot[REG_CAPTURE_LEVEL]));
+    progress($sformatf(
+             "snapshot of %0d registers, INT_STATUS 0x%02h, CAPTURE_LEVEL %0d",
+             watched.size(),
+             snapshot[REG_INT_STATUS],
+             snapshot[REG_CAPTURE_LEVEL]
+             ));
     if (snapshot[REG_INT_STATUS][5:1] != 5'h1F)
-      dmp_tc_report::error(env.cycle(), $sformatf(
-                           "INT_STATUS 0x%02h, every sticky bit expected set",
-                           snapshot[REG_INT_STATUS]));
+      dmp_tc_report::error(
+          env.cycle(), $sformatf(
+          "INT_STATUS 0x%02h, every sticky bit expected set", snapshot[REG_INT_STATUS]));
 
     foreach (watched[i]) begin
       dmp_tc_access_e access = register_access(watched[i]);
@@ -177,15 +221,14 @@ class tc_top_register_errors extends dmp_tc_top_test;
     for (int p = 0; p < NUM_PORTS; p += 3) begin
       refused(1'b1, port_register(p, 12'h0C), 32'hFFFF_FFFF, 4'hF, "write to an unlisted offset");
       for (int offset = 12'h24; offset < 12'h40; offset += 4)
-        refused(1'b1, port_register(p, offset), 32'hFFFF_FFFF, 4'hF,
-                "write to an unlisted offset");
+      refused(1'b1, port_register(p, offset), 32'hFFFF_FFFF, 4'hF, "write to an unlisted offset");
     end
     foreach (writable[i])
       for (int alias_bit = 8; alias_bit < 12; alias_bit++) begin
         bit [11:0] address = writable[i] ^ (12'h1 << alias_bit);
         if (register_access(address) == ACCESS_NONE)
-          refused(1'b1, address, writable[i] == REG_COMMAND ? 32'h3 : ~snapshot[writable[i]],
-                  4'hF, "write to an alias");
+          refused(1'b1, address, writable[i] == REG_COMMAND ? 32'h3 : ~snapshot[writable[i]], 4'hF,
+                  "write to an alias");
       end
     for (int address = 12'h300; address < 32'h1000; address += 32'h0F4)
       refused(1'b1, 12'(address) & 12'hFFC, 32'hFFFF_FFFF, 4'hF, "write beyond the port blocks");
@@ -202,7 +245,10 @@ class tc_top_register_errors extends dmp_tc_top_test;
       else if (data != snapshot[watched[i]])
         dmp_tc_report::error(env.cycle(), $sformatf(
                              "read of 0x%03h with a strobe gave 0x%08h, not 0x%08h",
-                             watched[i], data, snapshot[watched[i]]));
+                             watched[i],
+                             data,
+                             snapshot[watched[i]]
+                             ));
     end
     take_snapshot(1'b1, "reads");
 
@@ -222,7 +268,10 @@ class tc_top_register_errors extends dmp_tc_top_test;
       if (data != snapshot[REG_INT_STATUS])
         dmp_tc_report::error(env.cycle(), $sformatf(
                              "INT_STATUS 0x%02h after clearing bit %0d, expected 0x%02h",
-                             data, i, snapshot[REG_INT_STATUS]));
+                             data,
+                             i,
+                             snapshot[REG_INT_STATUS]
+                             ));
     end
 
     // Both command bits in one write: counters cleared and one record popped
@@ -242,14 +291,18 @@ class tc_top_register_errors extends dmp_tc_top_test;
       for (int offset = REG_PORT_CNT_CORRECTED; offset <= REG_PORT_CNT_DAMAGED; offset += 4) begin
         env.host.read(port_register(p, offset), data);
         if (data != 0)
-          dmp_tc_report::error(env.cycle(), $sformatf(
-                               "counter 0x%03h reads %0d after CLEAR_COUNTERS",
-                               port_register(p, offset), data));
+          dmp_tc_report::error(
+              env.cycle(), $sformatf(
+              "counter 0x%03h reads %0d after CLEAR_COUNTERS", port_register(p, offset), data));
       end
 
     env.read_records();
     wrap_up();
-    measure($sformatf("tc_register_errors_refused=%0d snapshots=%0d reads=%0d",
-                      error_accesses, snapshots, env.model.reads_checked));
+    measure($sformatf(
+            "tc_register_errors_refused=%0d snapshots=%0d reads=%0d",
+            error_accesses,
+            snapshots,
+            env.model.reads_checked
+            ));
   endtask
 endclass

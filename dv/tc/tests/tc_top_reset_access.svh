@@ -17,11 +17,21 @@ class tc_top_reset_access extends dmp_tc_top_test;
   task traffic(int frames);
     for (int p = 0; p < NUM_PORTS; p++)
       for (int i = 0; i < frames; i++) begin
-        dmp_tc_frame frame = i % 3 == 2 ? plain($urandom_range(200, 400)) :
-            message(4'($urandom_range(0, 3)), 16'($urandom), 8'd0, $urandom_range(0, 3),
-                    $urandom_range(100, 400));
-        void'(env.send(p, frame.octets(), only(other_port(p)), "long",
-                       $urandom_range(0, 300)));
+        dmp_tc_frame frame = i % 3 == 2 ? plain(
+            $urandom_range(200, 400)
+        ) : message(
+            4'($urandom_range(
+                0, 3
+            )),
+            16'($urandom),
+            8'd0,
+            $urandom_range(
+                0, 3
+            ),
+            $urandom_range(
+                100, 400)
+        );
+        void'(env.send(p, frame.octets(), only(other_port(p)), "long", $urandom_range(0, 300)));
       end
   endtask
 
@@ -55,8 +65,9 @@ class tc_top_reset_access extends dmp_tc_top_test;
     env.host.read(address, data);
     register_checks++;
     if (data != expected)
-      dmp_tc_report::error(env.cycle(), $sformatf("0x%03h reads 0x%08h %s, expected 0x%08h",
-                                                  address, data, when, expected));
+      dmp_tc_report::error(env.cycle(), $sformatf(
+                           "0x%03h reads 0x%08h %s, expected 0x%08h", address, data, when, expected
+                           ));
   endtask
 
   // The access in cycle r, a different kind in every round
@@ -73,24 +84,29 @@ class tc_top_reset_access extends dmp_tc_top_test;
       2: address = REG_INT_STATUS;
       3: begin
         address = REG_MAX_RESIDENCE;
-        write = 1'b1;
-        value = 32'd123_456;
+        write   = 1'b1;
+        value   = 32'd123_456;
       end
       4: begin
         address = REG_COMMAND;
-        write = 1'b1;
-        value = 32'h3;
+        write   = 1'b1;
+        value   = 32'h3;
       end
       default: begin
         address = port_register(round % NUM_PORTS, REG_PORT_LINK_DELAY);
-        write = 1'b1;
-        value = 32'hDEAD_BEEF;
+        write   = 1'b1;
+        value   = 32'hDEAD_BEEF;
       end
     endcase
     env.host.access_at(first_cycle, write, address, value, data, error);
     env.coverage.sample_event(dmp_tc_cover::EVENT_FIRST_CYCLE_ACCESS, "first cycle access");
-    progress($sformatf("%s of 0x%03h in the first cycle after reset: data 0x%08h, pslverr %0d",
-                       write ? "write" : "read", address, write ? value : data, error));
+    progress($sformatf(
+             "%s of 0x%03h in the first cycle after reset: data 0x%08h, pslverr %0d",
+             write ? "write" : "read",
+             address,
+             write ? value : data,
+             error
+             ));
     if (error)
       dmp_tc_report::error(env.cycle(), "pslverr on the access in the first cycle after reset");
     if (!write && data != 0)
@@ -105,9 +121,21 @@ class tc_top_reset_access extends dmp_tc_top_test;
   // Every read-write register back at its reset value, and the queue and counters empty
   task check_reset_values(bit [11:0] written);
     bit [11:0] globals[] = '{
-        REG_ID, REG_CTRL, REG_DOMAIN, REG_MAX_RESIDENCE, REG_TOD_STEP_MIN, REG_TOD_STEP_MAX,
-        REG_RX_CAPTURE_MASK, REG_INT_MASK, REG_CAPTURE_THRESHOLD, REG_CAPTURE_LEVEL,
-        REG_CAPTURE_DROP_COUNT, REG_TOD_STEP_COUNT, REG_TOD_EPOCH, REG_CAPTURE_WORD3};
+        REG_ID,
+        REG_CTRL,
+        REG_DOMAIN,
+        REG_MAX_RESIDENCE,
+        REG_TOD_STEP_MIN,
+        REG_TOD_STEP_MAX,
+        REG_RX_CAPTURE_MASK,
+        REG_INT_MASK,
+        REG_CAPTURE_THRESHOLD,
+        REG_CAPTURE_LEVEL,
+        REG_CAPTURE_DROP_COUNT,
+        REG_TOD_STEP_COUNT,
+        REG_TOD_EPOCH,
+        REG_CAPTURE_WORD3
+    };
     foreach (globals[i])
       if (globals[i] != written) expect_value(globals[i], reset_value(globals[i]), "after reset");
     for (int p = 0; p < NUM_PORTS; p++)
@@ -124,19 +152,18 @@ class tc_top_reset_access extends dmp_tc_top_test;
           env.rx[p].current.rx_first_cycle < before_cycle)
         env.rx[p].current.rx_wire_ps = -1.0;
       foreach (env.switcher.waiting[p][i])
-        if (env.switcher.waiting[p][i].rx_first_cycle < before_cycle)
-          env.switcher.waiting[p][i].rx_wire_ps = -1.0;
+      if (env.switcher.waiting[p][i].rx_first_cycle < before_cycle)
+        env.switcher.waiting[p][i].rx_wire_ps = -1.0;
       foreach (env.switcher.scheduled[p][release_cycle])
-        foreach (env.switcher.scheduled[p][release_cycle][i])
-          forget_job(env.switcher.scheduled[p][release_cycle][i], before_cycle);
+      foreach (env.switcher.scheduled[p][release_cycle][i])
+      forget_job(env.switcher.scheduled[p][release_cycle][i], before_cycle);
       foreach (env.switcher.fifo[p][i]) forget_job(env.switcher.fifo[p][i], before_cycle);
       if (env.switcher.current[p] != null) forget_job(env.switcher.current[p], before_cycle);
     end
   endfunction
 
   function void forget_job(dmp_tc_tx_job job, longint before_cycle);
-    if (job.source != null && job.source.rx_first_cycle < before_cycle)
-      job.ingress_wire_ps = -1.0;
+    if (job.source != null && job.source.rx_first_cycle < before_cycle) job.ingress_wire_ps = -1.0;
   endfunction
 
   // A MAC that holds tready low after reset keeps the abort beat offered
@@ -168,10 +195,10 @@ class tc_top_reset_access extends dmp_tc_top_test;
       // Count after the models have seen the reset edge
       #1;
       for (int p = 0; p < NUM_PORTS; p++)
-        if (env.switcher.current[p] != null && env.switcher.current[p].lost) begin
-          lost[p]++;
-          lost_frames++;
-        end
+      if (env.switcher.current[p] != null && env.switcher.current[p].lost) begin
+        lost[p]++;
+        lost_frames++;
+      end
       fork
         stall_after_reset(round % NUM_PORTS, first_cycle, 12);
       join_none
@@ -190,7 +217,11 @@ class tc_top_reset_access extends dmp_tc_top_test;
         if (data != (lost[p] != 0))
           dmp_tc_report::error(env.cycle(), $sformatf(
                                "round %0d port %0d: CNT_RESET_DROP %0d, %0d frames cut by the reset",
-                               round, p, data, lost[p] != 0));
+                               round,
+                               p,
+                               data,
+                               lost[p] != 0
+                               ));
         lost[p] = 0;
       end
       env.read_records();
@@ -198,10 +229,15 @@ class tc_top_reset_access extends dmp_tc_top_test;
     wrap_up();
     measure($sformatf(
             "tc_reset_access_rounds=%0d fragments=%0d cut_frames=%0d register_checks=%0d frames=%0d",
-            ROUNDS, env.model.fragments_dropped, lost_frames, register_checks,
-            env.model.frames_checked));
+            ROUNDS,
+            env.model.fragments_dropped,
+            lost_frames,
+            register_checks,
+            env.model.frames_checked
+            ));
     if (env.model.fragments_dropped != lost_frames)
-      dmp_tc_report::error(env.cycle(), $sformatf("%0d fragments dropped, %0d frames cut",
-                                                  env.model.fragments_dropped, lost_frames));
+      dmp_tc_report::error(
+          env.cycle(), $sformatf(
+          "%0d fragments dropped, %0d frames cut", env.model.fragments_dropped, lost_frames));
   endtask
 endclass

@@ -29,8 +29,9 @@ class tc_top_short_frames extends dmp_tc_top_test;
 
   task host_frame(int p, dmp_tc_octets_t octets, int tuser_beat = -1, bit one_step = 1'b1,
                   string kind = "short host frame");
-    dmp_tc_tx_job job = env.send_host(p, octets, one_step, 1'b1, env.host_time(),
-                                      env.model.epoch, 1'b1, -1.0, 0, kind);
+    dmp_tc_tx_job job = env.send_host(
+        p, octets, one_step, 1'b1, env.host_time(), env.model.epoch, 1'b1, -1.0, 0, kind
+    );
     job.tuser_beat = tuser_beat;
     frames_sent++;
   endtask
@@ -41,16 +42,28 @@ class tc_top_short_frames extends dmp_tc_top_test;
     bit [31:0] ignored;
     bit error;
     longint release_cycle = env.cycle() + 10;
-    dmp_tc_tx_job job = env.send_host(p, message(MSG_SYNC, 16'(frames_sent), 8'd2, 3).octets(),
-                                      1'b1, 1'b1, env.host_time(), env.model.epoch, 1'b1, -1.0,
-                                      release_cycle, "Sync with a write inside it");
+    dmp_tc_tx_job job = env.send_host(
+        p,
+        message(
+            MSG_SYNC, 16'(frames_sent), 8'd2, 3
+        ).octets(),
+        1'b1,
+        1'b1,
+        env.host_time(),
+        env.model.epoch,
+        1'b1,
+        -1.0,
+        release_cycle,
+        "Sync with a write inside it"
+    );
     job.sideband.ingress_port = 4'(q);
     frames_sent++;
     env.host.access_at(release_cycle + shift, 1'b1, address, value, ignored, error);
     env.wait_cycles(60);
     if (job.in_first_cycle != release_cycle)
-      dmp_tc_report::error(env.cycle(), $sformatf("port %0d: first beat in cycle %0d, not %0d",
-                                                  p, job.in_first_cycle, release_cycle));
+      dmp_tc_report::error(
+          env.cycle(), $sformatf(
+          "port %0d: first beat in cycle %0d, not %0d", p, job.in_first_cycle, release_cycle));
   endtask
 
   task body();
@@ -77,8 +90,16 @@ class tc_top_short_frames extends dmp_tc_top_test;
       for (int length = needed - 1; length <= needed + 1; length++) begin
         host_frame(length % NUM_PORTS, sync_of_length(tags, length, 1'b1), -1, 1'b1,
                    "Sync cut next to its correctionField");
-        void'(env.send(tags, sync_of_length(tags, length, 1'b1), only(4 + tags),
-                       "Sync cut next to its correctionField"));
+        void'(env.send(
+            tags,
+            sync_of_length(
+                tags, length, 1'b1
+            ),
+            only(
+                4 + tags
+            ),
+            "Sync cut next to its correctionField"
+        ));
         frames_sent++;
       end
     end
@@ -93,8 +114,8 @@ class tc_top_short_frames extends dmp_tc_top_test;
     for (int tags = 0; tags < 4; tags++) begin
       int needed = 14 + (tags[0] ? 4 : 0) + (tags[1] ? 6 : 0) + HEADER_CORRECTION + 8;
       for (int length = needed - 1; length <= needed; length++)
-        host_frame((tags + length) % NUM_PORTS, sync_of_length(tags, length, 1'b0), -1, 1'b1,
-                   "Sync cut at its correctionField");
+      host_frame((tags + length) % NUM_PORTS, sync_of_length(tags, length, 1'b0), -1, 1'b1,
+                 "Sync cut at its correctionField");
     end
     env.drain();
 
@@ -130,11 +151,15 @@ class tc_top_short_frames extends dmp_tc_top_test;
     env.drain();
 
     wrap_up();
-    measure($sformatf("tc_short_frames_frames=%0d checked=%0d corrected=%0d damaged=%0d",
-                      frames_sent, env.model.frames_checked, env.model.frames_corrected,
-                      env.model.frames_damaged));
+    measure($sformatf(
+            "tc_short_frames_frames=%0d checked=%0d corrected=%0d damaged=%0d",
+            frames_sent,
+            env.model.frames_checked,
+            env.model.frames_corrected,
+            env.model.frames_damaged
+            ));
     if (env.model.frames_checked != frames_sent)
-      dmp_tc_report::error(env.cycle(), $sformatf("%0d frames compared, %0d sent",
-                                                  env.model.frames_checked, frames_sent));
+      dmp_tc_report::error(env.cycle(), $sformatf(
+                           "%0d frames compared, %0d sent", env.model.frames_checked, frames_sent));
   endtask
 endclass

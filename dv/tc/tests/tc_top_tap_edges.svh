@@ -37,8 +37,8 @@ class tc_top_tap_edges extends dmp_tc_top_test;
     env.wait_cycles(12);
     first = env.cycle() + 1 + 4;
     fork
-      tap_frame(p, message(MSG_PDELAY_REQ, sequence_of(p, MSG_PDELAY_REQ), 8'd3).octets(), '{4},
-                -1, 20'($urandom_range(0, 819_199)), shift < 0 ? record_after : record_before);
+      tap_frame(p, message(MSG_PDELAY_REQ, sequence_of(p, MSG_PDELAY_REQ), 8'd3).octets(), '{4}, -1,
+                20'($urandom_range(0, 819_199)), shift < 0 ? record_after : record_before);
       env.host.access_at(first + shift, 1'b1, address, after_value, ignored, error);
     join
     env.wait_cycles(12);
@@ -73,11 +73,11 @@ class tc_top_tap_edges extends dmp_tc_top_test;
     for (int p = 0; p < NUM_PORTS; p++) begin
       int gaps[$];
       repeat (40) gaps.push_back(0);
-      gaps[1 + p] = MAX_FRAME_GAP;
-      gaps[12 + p] = MAX_FRAME_GAP;
-      gaps[25] = MAX_FRAME_GAP;
-      tap_frame(p, message(MSG_PDELAY_RESP, sequence_of(p, MSG_PDELAY_RESP), 8'd0, p % 4)
-                .octets(), gaps, -1, 20'($urandom_range(0, 819_199)), 1'b1);
+      gaps[1+p]  = MAX_FRAME_GAP;
+      gaps[12+p] = MAX_FRAME_GAP;
+      gaps[25]   = MAX_FRAME_GAP;
+      tap_frame(p, message(MSG_PDELAY_RESP, sequence_of(p, MSG_PDELAY_RESP), 8'd0, p % 4).octets(),
+                gaps, -1, 20'($urandom_range(0, 819_199)), 1'b1);
       env.wait_cycles(10);
     end
 
@@ -104,8 +104,8 @@ class tc_top_tap_edges extends dmp_tc_top_test;
       for (int shift = -1; shift <= 0; shift++) begin
         first = env.cycle() + 1 + 6;
         fork
-          tap_frame(p, message(MSG_SYNC, sequence_of(p, MSG_SYNC)).octets(), '{6}, -1,
-                    20'd5_000, 1'b1);
+          tap_frame(p, message(MSG_SYNC, sequence_of(p, MSG_SYNC)).octets(), '{6}, -1, 20'd5_000,
+                    1'b1);
           env.host.access_at(first + shift, 1'b1, port_register(p, REG_PORT_RX_LATENCY),
                              32'h00AB_0000 + 32'(p), ignored, error);
         join
@@ -135,11 +135,11 @@ class tc_top_tap_edges extends dmp_tc_top_test;
     fork
       begin
         for (int p = 0; p < NUM_PORTS; p++)
-          fork
-            automatic int q = p;
-            tap_frame(q, message(MSG_SYNC, sequence_of(q, MSG_SYNC)).octets(), '{}, -1,
-                      20'd819_199, 1'b1);
-          join_none
+        fork
+          automatic int q = p;
+          tap_frame(q, message(MSG_SYNC, sequence_of(q, MSG_SYNC)).octets(), '{}, -1, 20'd819_199,
+                    1'b1);
+        join_none
         wait fork;
       end
     join
@@ -149,11 +149,15 @@ class tc_top_tap_edges extends dmp_tc_top_test;
     env.read_records();
     env.wire_check = 1'b0;
     wrap_up();
-    measure($sformatf("tc_tap_edges_frames=%0d stamps=%0d valid=%0d records=%0d",
-                      frames_driven, env.model.stamps_checked, env.model.stamps_valid,
-                      env.records.size()));
+    measure($sformatf(
+            "tc_tap_edges_frames=%0d stamps=%0d valid=%0d records=%0d",
+            frames_driven,
+            env.model.stamps_checked,
+            env.model.stamps_valid,
+            env.records.size()
+            ));
     if (env.records.size() != records_expected)
-      dmp_tc_report::error(env.cycle(), $sformatf("%0d records read, %0d expected",
-                                                  env.records.size(), records_expected));
+      dmp_tc_report::error(env.cycle(), $sformatf(
+                           "%0d records read, %0d expected", env.records.size(), records_expected));
   endtask
 endclass

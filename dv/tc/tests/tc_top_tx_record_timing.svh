@@ -26,20 +26,35 @@ class tc_top_tx_record_timing extends dmp_tc_top_test;
     longint last = release_cycle + DELAY_CYCLES + BEATS - 1;
     longint entered = entry_cycle(NUM_PORTS + p, last + 1);
     bit readable = shift >= READABLE_AFTER;
-    void'(env.send_host(p, message(MSG_DELAY_REQ, 16'(trials)).octets(), 1'b1, 1'b1,
-                        env.host_time(), env.model.epoch, 1'b1, -1.0, release_cycle,
-                        "Delay_Req with capture"));
+    void'(env.send_host(
+        p,
+        message(
+            MSG_DELAY_REQ, 16'(trials)
+        ).octets(),
+        1'b1,
+        1'b1,
+        env.host_time(),
+        env.model.epoch,
+        1'b1,
+        -1.0,
+        release_cycle,
+        "Delay_Req with capture"
+    ));
     trials++;
     records_expected++;
     env.host.access_at(entered + shift, 1'b0, REG_CAPTURE_WORD3, 32'h0, data, error);
     if (env.tx[p].frame.accept_cycle + BEATS - 1 != last)
-      dmp_tc_report::error(env.cycle(), $sformatf("port %0d: the tlast left in cycle %0d, not %0d",
-                                                  p, env.tx[p].frame.accept_cycle + BEATS - 1,
-                                                  last));
-    if (data[31] != readable)
       dmp_tc_report::error(env.cycle(), $sformatf(
-                           "port %0d: CAPTURE_WORD3 0x%08h in t' + %0d, VALID %0d expected",
-                           p, data, shift, readable));
+                           "port %0d: the tlast left in cycle %0d, not %0d",
+                           p,
+                           env.tx[p].frame.accept_cycle + BEATS - 1,
+                           last
+                           ));
+    if (data[31] != readable)
+      dmp_tc_report::error(
+          env.cycle(), $sformatf(
+          "port %0d: CAPTURE_WORD3 0x%08h in t' + %0d, VALID %0d expected", p, data, shift, readable
+          ));
     env.wait_until(entered + READABLE_AFTER + 2);
     env.read_records();
   endtask
@@ -51,9 +66,20 @@ class tc_top_tx_record_timing extends dmp_tc_top_test;
     longint release_cycle;
     env.host.write(REG_CTRL, {29'h0, 1'b1, 1'b0, enable_before});
     release_cycle = env.cycle() + 10;
-    void'(env.send_host(p, message(MSG_SYNC, 16'(trials)).octets(), 1'b0, 1'b1,
-                        env.host_time(), env.model.epoch, 1'b1, -1.0, release_cycle,
-                        "Sync with capture next to an ENABLE write"));
+    void'(env.send_host(
+        p,
+        message(
+            MSG_SYNC, 16'(trials)
+        ).octets(),
+        1'b0,
+        1'b1,
+        env.host_time(),
+        env.model.epoch,
+        1'b1,
+        -1.0,
+        release_cycle,
+        "Sync with capture next to an ENABLE write"
+    ));
     trials++;
     if (shift < 0 ? !enable_before : enable_before) records_expected++;
     env.host.access_at(release_cycle + shift, 1'b1, REG_CTRL, {29'h0, 1'b1, 1'b0, !enable_before},
@@ -78,10 +104,9 @@ class tc_top_tx_record_timing extends dmp_tc_top_test;
     env.host.write(REG_CTRL, 32'h5);
 
     wrap_up();
-    measure($sformatf("tc_tx_record_timing_trials=%0d records=%0d", trials,
-                      env.records.size()));
+    measure($sformatf("tc_tx_record_timing_trials=%0d records=%0d", trials, env.records.size()));
     if (env.records.size() != records_expected)
-      dmp_tc_report::error(env.cycle(), $sformatf("%0d records read, %0d expected",
-                                                  env.records.size(), records_expected));
+      dmp_tc_report::error(env.cycle(), $sformatf(
+                           "%0d records read, %0d expected", env.records.size(), records_expected));
   endtask
 endclass

@@ -18,8 +18,8 @@ class corner_host_age_limits extends dmp_corner_test;
     env.host.read(REG_INT_STATUS, data);
     checks++;
     if (data[INT_QUEUE_AGE] != expected)
-      error($sformatf("%s: INT_STATUS.QUEUE_AGE %0d, expected %0d", text, data[INT_QUEUE_AGE],
-                      expected));
+      error($sformatf(
+            "%s: INT_STATUS.QUEUE_AGE %0d, expected %0d", text, data[INT_QUEUE_AGE], expected));
     env.wait_cycles(2);
     if (vif.irq !== expected)
       error($sformatf("%s: irq %0d, expected %0d", text, vif.irq, expected));
@@ -72,7 +72,7 @@ class corner_host_age_limits extends dmp_corner_test;
     expect_age(1'b1, "time stepped back below the head, largest limit");
     time_step(STEP_NS);
     expect_age(1'b0, "time stepped forward again, largest limit");
-    head = env.model.records[env.model.head_index].timestamp;
+    head  = env.model.records[env.model.head_index].timestamp;
     below = longint'(env.ptp.tod_ns - head) + 500;
     time_step(-below);
     expect_age(1'b1, "time stepped back to 500 ns below the head, largest limit");

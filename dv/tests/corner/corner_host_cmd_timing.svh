@@ -33,12 +33,14 @@ class corner_host_cmd_timing extends dmp_corner_test;
 
   // Read with its setup phase in cycle x
   task read_setup_at(longint x, bit [11:0] offset, output bit [31:0] data, output bit slverr);
-    if (vif.cycle > x) error($sformatf("read of 0x%03h planned for %0d, now %0d", offset, x, vif.cycle));
+    if (vif.cycle > x)
+      error($sformatf("read of 0x%03h planned for %0d, now %0d", offset, x, vif.cycle));
     env.wait_until(x);
     env.host.access(1'b0, offset, 32'h0, 4'h0, data, slverr);
     if (env.host.last_access != x + 1)
-      error($sformatf("read of 0x%03h had its access in %0d, planned %0d", offset,
-                      env.host.last_access, x + 1));
+      error($sformatf(
+            "read of 0x%03h had its access in %0d, planned %0d", offset, env.host.last_access, x + 1
+            ));
   endtask
 
   // Write with its access phase in cycle y
@@ -49,8 +51,8 @@ class corner_host_cmd_timing extends dmp_corner_test;
     env.wait_until(y - 1);
     env.host.access(1'b1, offset, data, 4'hF, unused, slverr);
     if (env.host.last_access != y)
-      error($sformatf("write of 0x%03h had its access in %0d, planned %0d", offset,
-                      env.host.last_access, y));
+      error($sformatf(
+            "write of 0x%03h had its access in %0d, planned %0d", offset, env.host.last_access, y));
   endtask
 
   // CONFIG_READ of the other subscription, written in the first cycle of the phase; the
@@ -66,7 +68,7 @@ class corner_host_cmd_timing extends dmp_corner_test;
     write_access_at(a, REG_CMD, OP_CONFIG_READ, slverr);
     if (slverr) error($sformatf("CMD write at %0d refused", a));
     result_now = next_is_b ? CONFREV_B : CONFREV_A;
-    next_is_b = !next_is_b;
+    next_is_b  = !next_is_b;
   endtask
 
   function longint s5_of(longint a);
@@ -89,19 +91,34 @@ class corner_host_cmd_timing extends dmp_corner_test;
     end
     for (int d = 1; d <= PROBES; d++) begin
       if (busy[0][d] != busy[1][d])
-        error($sformatf("phase %0d, %0d cycles after the write: CMD_STATUS.BUSY %0d, STATUS.CMD_BUSY %0d",
-                        phase, d, busy[0][d], busy[1][d]));
+        error($sformatf(
+              "phase %0d, %0d cycles after the write: CMD_STATUS.BUSY %0d, STATUS.CMD_BUSY %0d",
+              phase,
+              d,
+              busy[0][d],
+              busy[1][d]
+              ));
       if (busy[0][d]) done_offset = d;
     end
     for (int d = 1; d <= PROBES; d++) begin
       if (busy[0][d] != (d <= done_offset))
-        error($sformatf("phase %0d: BUSY %0d %0d cycles after the write, last busy cycle %0d",
-                        phase, busy[0][d], d, done_offset));
+        error($sformatf(
+              "phase %0d: BUSY %0d %0d cycles after the write, last busy cycle %0d",
+              phase,
+              busy[0][d],
+              d,
+              done_offset
+              ));
     end
-    if (done_offset < 1) error($sformatf("phase %0d: BUSY not 1 in the cycle after the write", phase));
+    if (done_offset < 1)
+      error($sformatf("phase %0d: BUSY not 1 in the cycle after the write", phase));
     if (done_offset > CMD_MAX_CYCLES)
-      error($sformatf("phase %0d: BUSY for %0d cycles after the write, at most %0d allowed", phase,
-                      done_offset, CMD_MAX_CYCLES));
+      error($sformatf(
+            "phase %0d: BUSY for %0d cycles after the write, at most %0d allowed",
+            phase,
+            done_offset,
+            CMD_MAX_CYCLES
+            ));
   endtask
 
   // A staging write gets pslverr exactly while BUSY reads 1
@@ -114,12 +131,18 @@ class corner_host_cmd_timing extends dmp_corner_test;
       start_command(phase, a);
       write_access_at(a + d, REG_CMD_SUB_ID, 32'd77, slverr);
       if (slverr != (d <= done_offset))
-        error($sformatf("phase %0d: CMD_SUB_ID write %0d cycles after CMD gave pslverr %0d, expected %0d",
-                        phase, d, slverr, d <= done_offset));
+        error($sformatf(
+              "phase %0d: CMD_SUB_ID write %0d cycles after CMD gave pslverr %0d, expected %0d",
+              phase,
+              d,
+              slverr,
+              d <= done_offset
+              ));
       env.host.access(1'b0, REG_CMD_SUB_ID, 0, 0, data, read_error);
       if (data != (slverr ? (next_is_b ? SUB_A : SUB_B) : 32'd77))
-        error($sformatf("phase %0d: CMD_SUB_ID reads %0d after a write with pslverr %0d", phase,
-                        data, slverr));
+        error($sformatf(
+              "phase %0d: CMD_SUB_ID reads %0d after a write with pslverr %0d", phase, data, slverr
+              ));
     end
   endtask
 
@@ -134,21 +157,40 @@ class corner_host_cmd_timing extends dmp_corner_test;
       start_command(phase, a);
       read_setup_at(a + d, REG_RESULT_CONFREV, data, slverr);
       if (d < done_offset && data != old_result)
-        error($sformatf("phase %0d: RESULT_CONFREV 0x%08h %0d cycles after the write, before completion at %0d (S5 at %0d)",
-                        phase, data, d, done_offset, s5_offset));
+        error($sformatf(
+              "phase %0d: RESULT_CONFREV 0x%08h %0d cycles after the write, before completion at %0d (S5 at %0d)",
+              phase,
+              data,
+              d,
+              done_offset,
+              s5_offset
+              ));
       if (d > done_offset && data != result_now)
-        error($sformatf("phase %0d: RESULT_CONFREV 0x%08h %0d cycles after the write, after completion at %0d",
-                        phase, data, d, done_offset));
+        error($sformatf(
+              "phase %0d: RESULT_CONFREV 0x%08h %0d cycles after the write, after completion at %0d",
+              phase,
+              data,
+              d,
+              done_offset
+              ));
     end
     for (int d = 1; d <= PROBES; d++) begin
       start_command(phase, a, 1'b1);
       read_setup_at(a + d, REG_INT_STATUS, data, slverr);
       if (d < done_offset && data[INT_CMD_DONE])
-        error($sformatf("phase %0d: CMD_DONE set %0d cycles after the write, before completion at %0d",
-                        phase, d, done_offset));
+        error($sformatf(
+              "phase %0d: CMD_DONE set %0d cycles after the write, before completion at %0d",
+              phase,
+              d,
+              done_offset
+              ));
       if (d > done_offset && !data[INT_CMD_DONE])
-        error($sformatf("phase %0d: CMD_DONE clear %0d cycles after the write, after completion at %0d",
-                        phase, d, done_offset));
+        error($sformatf(
+              "phase %0d: CMD_DONE clear %0d cycles after the write, after completion at %0d",
+              phase,
+              d,
+              done_offset
+              ));
     end
   endtask
 
@@ -165,8 +207,13 @@ class corner_host_cmd_timing extends dmp_corner_test;
       env.wait_cycles(4);
       env.host.read(REG_INT_STATUS, data);
       if (data[INT_CMD_DONE] != (k <= 0))
-        error($sformatf("phase %0d: W1C %0d cycles from the completion cycle leaves CMD_DONE %0d, expected %0d",
-                        phase, k, data[INT_CMD_DONE], k <= 0));
+        error($sformatf(
+              "phase %0d: W1C %0d cycles from the completion cycle leaves CMD_DONE %0d, expected %0d",
+              phase,
+              k,
+              data[INT_CMD_DONE],
+              k <= 0
+              ));
     end
   endtask
 
@@ -185,7 +232,8 @@ class corner_host_cmd_timing extends dmp_corner_test;
     start_command(phase, a, 1'b1);
     c = a + done_offset;
     env.wait_until(c + 4);
-    for (longint x = a + 1; x <= c; x++) expect_irq(x, 1'b0, $sformatf("phase %0d before completion", phase));
+    for (longint x = a + 1; x <= c; x++)
+      expect_irq(x, 1'b0, $sformatf("phase %0d before completion", phase));
     expect_irq(c + 2, 1'b1, $sformatf("phase %0d two cycles after completion", phase));
     write_access_at(vif.cycle + 3, REG_INT_STATUS, 32'h08, slverr);
     c = env.host.last_access;
@@ -213,8 +261,8 @@ class corner_host_cmd_timing extends dmp_corner_test;
     key_t key = variant ? key_b : key_a;
     case (opcode)
       OP_ENTRY_READ:
-      env.host.write(REG_CMD_LOCATION, variant ? {15'h0, 1'b1, 3'h0, 1'b1, 3'h0, 9'd20} :
-                                                 {23'h0, 9'd10});
+      env.host.write(REG_CMD_LOCATION,
+                     variant ? {15'h0, 1'b1, 3'h0, 1'b1, 3'h0, 9'd20} : {23'h0, 9'd10});
       OP_STASH_READ: env.host.write(REG_CMD_LOCATION, variant ? 32'h0060_0000 : 32'h0050_0000);
       OP_LOOKUP: env.host.stage_key(key);
       OP_CONFIG_READ: env.host.write(REG_CMD_SUB_ID, variant ? SUB_B : SUB_A);
@@ -279,11 +327,16 @@ class corner_host_cmd_timing extends dmp_corner_test;
     end
     for (int d = 1; d <= PROBES; d++)
       if (busy[d] != (d <= done_offset))
-        error($sformatf("%s: BUSY %0d %0d cycles after the write, last busy cycle %0d", text,
-                        busy[d], d, done_offset));
+        error($sformatf(
+              "%s: BUSY %0d %0d cycles after the write, last busy cycle %0d",
+              text,
+              busy[d],
+              d,
+              done_offset
+              ));
     if (done_offset < 1 || done_offset > CMD_MAX_CYCLES || a + done_offset < s5_of(a))
-      error($sformatf("%s: last busy cycle %0d after the write, S5 %0d", text, done_offset,
-                      s5_of(a) - a));
+      error($sformatf(
+            "%s: last busy cycle %0d after the write, S5 %0d", text, done_offset, s5_of(a) - a));
     opcode_cycles[opcode].push_back(int'(done_offset));
 
     // Old results in the cycle before completion, new ones in the cycle after it
@@ -292,8 +345,16 @@ class corner_host_cmd_timing extends dmp_corner_test;
         start_op(opcode, phase, variant, 1'b0, a);
         read_setup_at(a + done_offset + k, result_offset(opcode), data, slverr);
         if (data != result_of(opcode, k < 0 ? !variant : variant))
-          error($sformatf("%s: 0x%03h reads 0x%08h %0d cycles after the write, completion at %0d",
-                          text, result_offset(opcode), data, done_offset + k, done_offset));
+          error($sformatf(
+                "%s: 0x%03h reads 0x%08h %0d cycles after the write, completion at %0d",
+                text,
+                result_offset(
+                    opcode
+                ),
+                data,
+                done_offset + k,
+                done_offset
+                ));
         variant = !variant;
       end
     end
@@ -302,8 +363,13 @@ class corner_host_cmd_timing extends dmp_corner_test;
       variant = !variant;
       read_setup_at(a + done_offset + k, REG_INT_STATUS, data, slverr);
       if (data[INT_CMD_DONE] != (k > 0))
-        error($sformatf("%s: CMD_DONE %0d %0d cycles after the write, completion at %0d", text,
-                        data[INT_CMD_DONE], done_offset + k, done_offset));
+        error($sformatf(
+              "%s: CMD_DONE %0d %0d cycles after the write, completion at %0d",
+              text,
+              data[INT_CMD_DONE],
+              done_offset + k,
+              done_offset
+              ));
     end
   endtask
 
@@ -336,11 +402,23 @@ class corner_host_cmd_timing extends dmp_corner_test;
       // Run each step on a fresh command written in the same slot phase
       busy_edge(phase, done_offset);
       start_command(phase, a);
-      note($sformatf("phase %0d: S5 %0d and completion %0d cycles after the CMD write", phase,
-                     s5_of(a) - a, done_offset));
+      note($sformatf(
+           "phase %0d: S5 %0d and completion %0d cycles after the CMD write",
+           phase,
+           s5_of(
+               a
+           ) - a,
+           done_offset
+           ));
       if (a + done_offset < s5_of(a))
-        error($sformatf("phase %0d: completion %0d cycles after the write, before S5 at %0d", phase,
-                        done_offset, s5_of(a) - a));
+        error($sformatf(
+              "phase %0d: completion %0d cycles after the write, before S5 at %0d",
+              phase,
+              done_offset,
+              s5_of(
+                  a
+              ) - a
+              ));
       refused_writes(phase, done_offset);
       completion_views(phase, done_offset, s5_of(a) - a);
       clear_race(phase, done_offset);
@@ -352,8 +430,12 @@ class corner_host_cmd_timing extends dmp_corner_test;
     env.host.claim();
     for (int opcode = 1; opcode <= 9; opcode++) begin
       for (int phase = 0; phase < SLOT_PERIOD; phase++) opcode_edge(opcode, phase);
-      note($sformatf("opcode %0d: last busy cycle %0d to %0d after the write over the phases",
-                     opcode, opcode_cycles[opcode].min()[0], opcode_cycles[opcode].max()[0]));
+      note($sformatf(
+           "opcode %0d: last busy cycle %0d to %0d after the write over the phases",
+           opcode,
+           opcode_cycles[opcode].min() [0],
+           opcode_cycles[opcode].max() [0]
+           ));
     end
     env.host.release_command();
   endtask

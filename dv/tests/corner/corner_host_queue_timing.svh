@@ -19,7 +19,8 @@ class corner_host_queue_timing extends dmp_corner_test;
 
   task read_setup_at(longint x, bit [11:0] offset, output bit [31:0] data);
     bit slverr;
-    if (vif.cycle > x) error($sformatf("read of 0x%03h planned for %0d, now %0d", offset, x, vif.cycle));
+    if (vif.cycle > x)
+      error($sformatf("read of 0x%03h planned for %0d, now %0d", offset, x, vif.cycle));
     env.wait_until(x);
     env.host.access(1'b0, offset, 32'h0, 4'h0, data, slverr);
     if (slverr) error($sformatf("read of 0x%03h gave pslverr", offset));
@@ -27,7 +28,8 @@ class corner_host_queue_timing extends dmp_corner_test;
 
   function void expect_value(bit [31:0] data, bit [31:0] expected, string text);
     probes++;
-    if (data != expected) error($sformatf("%s: reads 0x%08h, expected 0x%08h", text, data, expected));
+    if (data != expected)
+      error($sformatf("%s: reads 0x%08h, expected 0x%08h", text, data, expected));
   endfunction
 
   // Arm a stream with TAL 0 and return the sweeper decision that raises its ALARM
@@ -47,8 +49,8 @@ class corner_host_queue_timing extends dmp_corner_test;
     int found = 0;
     foreach (env.model.records[k]) if (env.model.records[k].raised == c) found++;
     if (found != count)
-      error($sformatf("%s: the model raised %0d records in cycle %0d, expected %0d", text, found, c,
-                      count));
+      error($sformatf(
+            "%s: the model raised %0d records in cycle %0d, expected %0d", text, found, c, count));
   endfunction
 
   // A sweeper ALARM into an empty queue, read at the bound of 5 cycles
@@ -56,15 +58,17 @@ class corner_host_queue_timing extends dmp_corner_test;
     longint c;
     bit [31:0] data;
     longint unsigned stamp;
-    string text = $sformatf("sweeper ALARM, 0x%03h read %0d cycles after it", offset,
-                            QUEUE_VISIBLE_CYCLES);
+    string text = $sformatf(
+        "sweeper ALARM, 0x%03h read %0d cycles after it", offset, QUEUE_VISIBLE_CYCLES
+    );
     arm(i, c);
     read_setup_at(c + QUEUE_VISIBLE_CYCLES, offset, data);
     expect_raised(c, 1, text);
     stamp = env.model.tod_at(c);
     case (offset)
       REG_QUEUE_LEVEL: expect_value(data, 32'd1, text);
-      REG_QUEUE_HEAD_INFO: expect_value(data, info_of(RECORD_ALARM, SOURCE_SWEEPER, FIRST_SUB + i), text);
+      REG_QUEUE_HEAD_INFO:
+      expect_value(data, info_of(RECORD_ALARM, SOURCE_SWEEPER, FIRST_SUB + i), text);
       REG_QUEUE_HEAD_TS_LO: expect_value(data, stamp[31:0], text);
       default: expect_value(data, stamp[63:32], text);
     endcase
@@ -78,16 +82,18 @@ class corner_host_queue_timing extends dmp_corner_test;
     longint second;
     longint s5;
     bit [31:0] data;
-    string text = $sformatf("frame ALARM and CLEAR, 0x%03h read %0d cycles after them", offset,
-                            QUEUE_VISIBLE_CYCLES);
-    visit = sweep_after(FIRST_SUB + i, vif.cycle + 200);
-    first = visit + 3;
+    string text = $sformatf(
+        "frame ALARM and CLEAR, 0x%03h read %0d cycles after them", offset, QUEUE_VISIBLE_CYCLES
+    );
+    visit  = sweep_after(FIRST_SUB + i, vif.cycle + 200);
+    first  = visit + 3;
     second = first + LATE_CYCLES;
     sq_num[i]++;
     void'(send_at(i % NUM_PORTS, counters(streams[i], 32'd1, sq_num[i], 32'd0).serialize(), first));
     sq_num[i]++;
-    void'(send_at(i % NUM_PORTS, counters(streams[i], 32'd1, sq_num[i], 32'd1000).serialize(),
-                  second));
+    void'(send_at(
+        i % NUM_PORTS, counters(streams[i], 32'd1, sq_num[i], 32'd1000).serialize(), second
+    ));
     s5 = frame_s5(i % NUM_PORTS, second);
     if (s5 >= visit + NUM_SUBS) error($sformatf("%s: the sweeper visits before S5", text));
     read_setup_at(s5 + QUEUE_VISIBLE_CYCLES, offset, data);
@@ -113,8 +119,8 @@ class corner_host_queue_timing extends dmp_corner_test;
     if (second < vif.cycle + 4) error("second ALARM comes too early for the head reads");
     for (longint x = second - 2; x <= second + QUEUE_VISIBLE_CYCLES + 2; x += 2) begin
       read_setup_at(x, (x / 2) % 2 == 0 ? REG_QUEUE_HEAD_INFO : REG_QUEUE_HEAD_TS_LO, data);
-      expect_value(data, (x / 2) % 2 == 0 ? head : stamp,
-                   $sformatf("head %0d cycles from a new record", x - second));
+      expect_value(data, (x / 2) % 2 == 0 ? head : stamp, $sformatf(
+                   "head %0d cycles from a new record", x - second));
     end
     read_setup_at(vif.cycle, REG_QUEUE_LEVEL, data);
     expect_value(data, 32'd2, "level with two records");
@@ -126,11 +132,11 @@ class corner_host_queue_timing extends dmp_corner_test;
     env.host.write(REG_QUEUE_THRESHOLD, threshold);
     env.wait_cycles(4);
     env.host.read(REG_INT_STATUS, data);
-    expect_value({31'h0, data[INT_QUEUE_LEVEL]}, {31'h0, expected},
-                 $sformatf("%s, QUEUE_THRESHOLD 0x%03h", text, threshold));
+    expect_value({31'h0, data[INT_QUEUE_LEVEL]}, {31'h0, expected}, $sformatf(
+                 "%s, QUEUE_THRESHOLD 0x%03h", text, threshold));
     env.wait_cycles(3);
-    expect_value({31'h0, vif.irq}, {31'h0, expected},
-                 $sformatf("irq of the level source, %s, QUEUE_THRESHOLD 0x%03h", text, threshold));
+    expect_value({31'h0, vif.irq}, {31'h0, expected}, $sformatf(
+                 "irq of the level source, %s, QUEUE_THRESHOLD 0x%03h", text, threshold));
   endtask
 
   // Fill the queue past 2,048 records with late frames, host stalled

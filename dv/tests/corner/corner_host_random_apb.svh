@@ -21,7 +21,7 @@ class corner_host_random_apb extends dmp_corner_test;
     int i;
     while (running) begin
       i = $urandom_range(0, STREAMS - 1);
-      if (env.taps[i % 7].jobs.size() == 0) begin
+      if (env.taps[i%7].jobs.size() == 0) begin
         sq_num[i]++;
         send_frame(i % 7, counters(streams[i], 32'd1, sq_num[i], i < 2 ? 32'd0 : 32'd1));
       end
@@ -31,21 +31,33 @@ class corner_host_random_apb extends dmp_corner_test;
 
   function void list_offsets();
     for (bit [11:0] offset = REG_ID; offset <= REG_QUEUE_AGE_LIMIT; offset += 4)
-      listed_offsets.push_back(offset);
+    listed_offsets.push_back(offset);
     listed_offsets.push_back(REG_ACTION_0);
     listed_offsets.push_back(REG_ACTION_1);
     for (bit [11:0] offset = REG_CMD; offset <= REG_CMD_CONFIG_FLAGS; offset += 4)
-      listed_offsets.push_back(offset);
+    listed_offsets.push_back(offset);
     for (bit [11:0] offset = REG_RESULT_KEY_DA_LO; offset <= REG_RESULT_DEADLINE_HI; offset += 4)
-      listed_offsets.push_back(offset);
+    listed_offsets.push_back(offset);
     for (bit [11:0] offset = REG_QUEUE_LEVEL; offset <= REG_QUEUE_DROP_COUNT; offset += 4)
-      listed_offsets.push_back(offset);
+    listed_offsets.push_back(offset);
     for (int r = 0; r < NUM_REASONS; r++) listed_offsets.push_back(REG_REASON_COUNT + 12'(4 * r));
     for (int p = 0; p < 2 * NUM_PORTS; p++)
-      listed_offsets.push_back(REG_PORT_VERDICT_COUNT + 12'(4 * p));
-    rw_offsets = '{REG_INT_ENABLE, REG_QUEUE_THRESHOLD, REG_QUEUE_AGE_LIMIT, REG_CMD_LOCATION,
-                   REG_CMD_SUB_ID, REG_CMD_KEY_DA_LO, REG_CMD_KEY_DA_HI, REG_CMD_KEY_VID_APPID,
-                   REG_CMD_ENTRY, REG_CMD_CONFREV, REG_CMD_CONFIG_FLAGS, REG_ACTION_0, REG_ACTION_1};
+    listed_offsets.push_back(REG_PORT_VERDICT_COUNT + 12'(4 * p));
+    rw_offsets = '{
+        REG_INT_ENABLE,
+        REG_QUEUE_THRESHOLD,
+        REG_QUEUE_AGE_LIMIT,
+        REG_CMD_LOCATION,
+        REG_CMD_SUB_ID,
+        REG_CMD_KEY_DA_LO,
+        REG_CMD_KEY_DA_HI,
+        REG_CMD_KEY_VID_APPID,
+        REG_CMD_ENTRY,
+        REG_CMD_CONFREV,
+        REG_CMD_CONFIG_FLAGS,
+        REG_ACTION_0,
+        REG_ACTION_1
+    };
   endfunction
 
   // An offset that no register uses, aligned or not
@@ -56,7 +68,9 @@ class corner_host_random_apb extends dmp_corner_test;
   endfunction
 
   function bit [31:0] random_data();
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: return 32'h0;
       1: return 32'hFFFF_FFFF;
       default: return $urandom;
@@ -73,13 +87,13 @@ class corner_host_random_apb extends dmp_corner_test;
     int pick = $urandom_range(0, 99);
     if (pick < 35) begin
       kinds["read"]++;
-      offset = listed_offsets[$urandom_range(0, listed_offsets.size() - 1)];
+      offset = listed_offsets[$urandom_range(0, listed_offsets.size()-1)];
       env.host.access(1'b0, offset, 32'h0, 4'h0, data, slverr);
     end else if (pick < 42) begin
       kinds["unlisted"]++;
       env.host.access($urandom_range(0, 1), unlisted_offset(), random_data(), strobe, data, slverr);
     end else if (pick < 67) begin
-      offset = rw_offsets[$urandom_range(0, rw_offsets.size() - 1)];
+      offset = rw_offsets[$urandom_range(0, rw_offsets.size()-1)];
 
       // Actions change rarely, so that no verdict sees two changes between S5 and its output
       if ((offset == REG_ACTION_0 || offset == REG_ACTION_1) && vif.cycle - last_action_write < 60)
@@ -89,7 +103,7 @@ class corner_host_random_apb extends dmp_corner_test;
       env.host.access(1'b1, offset, random_data(), strobe, unused, slverr);
     end else if (pick < 72) begin
       kinds["read-only write"]++;
-      offset = listed_offsets[$urandom_range(0, listed_offsets.size() - 1)];
+      offset = listed_offsets[$urandom_range(0, listed_offsets.size()-1)];
       if (offset inside {REG_CTRL, REG_INT_STATUS, REG_CMD, REG_QUEUE_POP} ||
           (offset >= REG_INT_ENABLE && offset <= REG_ACTION_1) ||
           (offset >= REG_CMD_LOCATION && offset <= REG_CMD_CONFIG_FLAGS))

@@ -46,13 +46,13 @@ class corner_host_reset extends dmp_corner_test;
     add(REG_QUEUE_AGE_LIMIT, 32'h000F_4240);
     add(REG_ACTION_1, 32'h5);
     for (bit [11:0] offset = REG_CMD_LOCATION; offset <= REG_CMD_CONFIG_FLAGS; offset += 4)
-      add(offset, 32'h0);
+    add(offset, 32'h0);
     for (bit [11:0] offset = REG_RESULT_KEY_DA_LO; offset <= REG_RESULT_DEADLINE_HI; offset += 4)
-      if (offset != REG_RESULT_CONFREV) add(offset, 32'h0);
+    if (offset != REG_RESULT_CONFREV) add(offset, 32'h0);
     for (bit [11:0] offset = REG_QUEUE_LEVEL; offset <= REG_QUEUE_DROP_COUNT; offset += 4)
-      add(offset, 32'h0);
+    add(offset, 32'h0);
     for (int r = 0; r < NUM_REASONS; r++)
-      if (r != REASON_RETRANSMISSION) add(REG_REASON_COUNT + 12'(4 * r), 32'h0);
+    if (r != REASON_RETRANSMISSION) add(REG_REASON_COUNT + 12'(4 * r), 32'h0);
     for (int p = 0; p < NUM_PORTS; p++) add(REG_PORT_VERDICT_COUNT + 12'(4 * p), 32'h0);
     for (int p = 0; p < NUM_PORTS - 1; p++) add(REG_PORT_OVERRUN_COUNT + 12'(4 * p), 32'h0);
   endfunction
@@ -62,8 +62,14 @@ class corner_host_reset extends dmp_corner_test;
     bit slverr;
     env.host.access(1'b0, offset, 32'h0, 4'h0, data, slverr);
     if (slverr || data != expected)
-      error($sformatf("%s: 0x%03h reads 0x%08h pslverr %0d, expected 0x%08h", text, offset, data,
-                      slverr, expected));
+      error($sformatf(
+            "%s: 0x%03h reads 0x%08h pslverr %0d, expected 0x%08h",
+            text,
+            offset,
+            data,
+            slverr,
+            expected
+            ));
   endtask
 
   // Frames of every stream on ports 0 to 3 until stopped
@@ -117,8 +123,13 @@ class corner_host_reset extends dmp_corner_test;
     s5 = env.model.next_slot(access + ACCESS_TO_S0, HOST_SLOT) + S0_TO_S5;
     reset_cycle = access + 1 + round % (s5 - access - 1);
     env.wait_until(reset_cycle);
-    note($sformatf("reset %0d in cycle %0d, %0d cycles after a CONFIG_WRITE whose S5 is %0d", round,
-                   reset_cycle, reset_cycle - access, s5));
+    note($sformatf(
+         "reset %0d in cycle %0d, %0d cycles after a CONFIG_WRITE whose S5 is %0d",
+         round,
+         reset_cycle,
+         reset_cycle - access,
+         s5
+         ));
     env.reset(1 + round % 8);
     env.host.release_command();
     rise = vif.cycle;
@@ -126,7 +137,7 @@ class corner_host_reset extends dmp_corner_test;
 
   // One access in the first cycle in which transfers complete, then every register
   task first_access(int round, longint rise);
-    reset_value_t entry = reset_values[round / 2];
+    reset_value_t entry = reset_values[round/2];
     bit [31:0] data;
     bit slverr;
     longint first_end;
@@ -147,10 +158,13 @@ class corner_host_reset extends dmp_corner_test;
       expect_read(REG_CMD_SUB_ID, 32'h0, "CMD_SUB_ID after a refused write out of reset");
     end
     if (first_end != rise + RESET_SYNC_CYCLES)
-      error($sformatf("first access of round %0d ended in cycle %0d, rst_n rose in %0d", round,
-                      first_end, rise));
+      error(
+          $sformatf(
+          "first access of round %0d ended in cycle %0d, rst_n rose in %0d", round, first_end, rise
+          ));
     foreach (reset_values[i])
-      expect_read(reset_values[i].offset, reset_values[i].value, $sformatf("after reset %0d", round));
+      expect_read(reset_values[i].offset, reset_values[i].value, $sformatf("after reset %0d", round
+                  ));
     if (vif.ready) error("ready rose before the reset values were read");
   endtask
 

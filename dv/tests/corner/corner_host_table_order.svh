@@ -34,8 +34,8 @@ class corner_host_table_order extends dmp_corner_test;
     forever begin
       settle();
       for (int p = 0; p < NUM_PORTS; p++)
-        if (vif.verdict_valid[p] === 1'b1 && vif.verdict_hit[p] === 1'b1)
-          sub_at[vif.cycle * NUM_PORTS + p] = int'(vif.verdict_sub_id[p]);
+      if (vif.verdict_valid[p] === 1'b1 && vif.verdict_hit[p] === 1'b1)
+        sub_at[vif.cycle*NUM_PORTS+p] = int'(vif.verdict_sub_id[p]);
     end
   endtask
 
@@ -54,8 +54,11 @@ class corner_host_table_order extends dmp_corner_test;
   // Frames on every port from first to last, one per port as often as their length allows,
   // and always in the slots right before and after each command
   function void plan_window(longint first, longint last);
-    int gap = beats_of(SQ_BASE + sq_num) > TAP_RULE_CYCLES ? beats_of(SQ_BASE + sq_num) :
-        TAP_RULE_CYCLES;
+    int gap = beats_of(
+        SQ_BASE + sq_num
+    ) > TAP_RULE_CYCLES ? beats_of(
+        SQ_BASE + sq_num
+    ) : TAP_RULE_CYCLES;
     longint forced[NUM_PORTS][$];
     longint taken[NUM_PORTS][$];
     longint previous;
@@ -64,8 +67,8 @@ class corner_host_table_order extends dmp_corner_test;
     window_frame_t entry;
     int index;
     foreach (switches[i]) begin
-      forced[slot_of(switches[i] - 1)].push_back(switches[i] - 1);
-      forced[slot_of(switches[i] + 1)].push_back(switches[i] + 1);
+      forced[slot_of(switches[i]-1)].push_back(switches[i] - 1);
+      forced[slot_of(switches[i]+1)].push_back(switches[i] + 1);
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       previous = port_last_tlast[p] + TLAST_TO_S0;
@@ -105,8 +108,13 @@ class corner_host_table_order extends dmp_corner_test;
         order[i].reason = REASON_INITIAL;
         state_valid[order[i].sub] = 1'b1;
       end else order[i].reason = REASON_RETRANSMISSION;
-      void'(send_at(order[i].port, counters(stream, 32'd1, order[i].sq_num, LONG_TAL).serialize(),
-                    order[i].s0 - TLAST_TO_S0));
+      void'(send_at(
+          order[i].port,
+          counters(
+              stream, 32'd1, order[i].sq_num, LONG_TAL
+          ).serialize(),
+          order[i].s0 - TLAST_TO_S0
+      ));
       window.push_back(order[i]);
     end
   endfunction
@@ -123,28 +131,50 @@ class corner_host_table_order extends dmp_corner_test;
     foreach (window[i]) begin
       index = (window[i].s0 - TLAST_TO_S0 + VERDICT_LATENCY) * NUM_PORTS + window[i].port;
       if (!reason_at.exists(index)) begin
-        error($sformatf("%s: no verdict for the frame at S0 %0d port %0d", text, window[i].s0,
-                        window[i].port));
+        error($sformatf(
+              "%s: no verdict for the frame at S0 %0d port %0d", text, window[i].s0, window[i].port
+              ));
         wrong++;
       end else if (reason_at[index] != window[i].reason ||
-                   (window[i].sub != NO_SUB && (!sub_at.exists(index) || sub_at[index] != window[i].sub))) begin
-        error($sformatf("%s: frame at S0 %0d port %0d got %s sub %0d, expected %s sub %0d", text,
-                        window[i].s0, window[i].port, reason_name(reason_at[index]),
-                        sub_at.exists(index) ? sub_at[index] : -1, reason_name(window[i].reason),
-                        window[i].sub));
+                   (window[i].sub != NO_SUB && (!sub_at.exists(
+              index
+          ) || sub_at[index] != window[i].sub))) begin
+        error($sformatf(
+              "%s: frame at S0 %0d port %0d got %s sub %0d, expected %s sub %0d",
+              text,
+              window[i].s0,
+              window[i].port,
+              reason_name(
+                  reason_at[index]
+              ),
+              sub_at.exists(
+                  index
+              ) ? sub_at[index] : -1,
+              reason_name(
+                  window[i].reason
+              ),
+              window[i].sub
+              ));
         wrong++;
       end
     end
-    note($sformatf("%s: %0d frames around %0d commands, %0d wrong, %0d lookups so far", text,
-                   window.size(), switches.size(), wrong, lookups));
+    note($sformatf(
+         "%s: %0d frames around %0d commands, %0d wrong, %0d lookups so far",
+         text,
+         window.size(),
+         switches.size(),
+         wrong,
+         lookups
+         ));
     window.delete();
   endtask
 
   // Table write whose S5 is the given cycle
   task write_at(location_t place, bit valid, int sub, longint s0);
     env.host.claim();
-    env.host.write(REG_CMD_LOCATION, {9'h0, 3'(place.index), 3'h0, 1'(place.slot), 3'h0,
-                                      1'(place.way), 3'h0, 9'(place.bucket)});
+    env.host.write(
+        REG_CMD_LOCATION, {
+        9'h0, 3'(place.index), 3'h0, 1'(place.slot), 3'h0, 1'(place.way), 3'h0, 9'(place.bucket)});
     env.host.stage_key(key);
     env.host.write(REG_CMD_ENTRY, {valid, 21'h0, 10'(sub)});
     command_at(place.in_stash ? OP_STASH_WRITE : OP_ENTRY_WRITE, 1'b0, s0 + S0_TO_S5);
@@ -161,8 +191,14 @@ class corner_host_table_order extends dmp_corner_test;
     bit hit;
     entry_t entry;
     bit [31:0] expected[6];
-    bit [11:0] offsets[6] = '{REG_RESULT_KEY_DA_LO, REG_RESULT_KEY_DA_HI, REG_RESULT_KEY_VID_APPID,
-                              REG_RESULT_ENTRY, REG_RESULT_LOCATION, REG_RESULT_HASH};
+    bit [11:0] offsets[6] = '{
+        REG_RESULT_KEY_DA_LO,
+        REG_RESULT_KEY_DA_HI,
+        REG_RESULT_KEY_VID_APPID,
+        REG_RESULT_ENTRY,
+        REG_RESULT_LOCATION,
+        REG_RESULT_HASH
+    };
     bit [31:0] data;
     hit = env.host.find_key(key, place);
     expected = '{default: 0};
@@ -173,8 +209,7 @@ class corner_host_table_order extends dmp_corner_test;
       expected[2] = {4'h0, key[27:0]};
       expected[3] = {1'b1, 21'h0, entry.sub_id};
       if (place.in_stash) expected[4] = {1'b1, 2'b00, 1'b1, 5'h0, 3'(place.index), 20'h0};
-      else
-        expected[4] = {1'b1, 14'h0, 1'(place.slot), 3'h0, 1'(place.way), 3'h0, 9'(place.bucket)};
+      else expected[4] = {1'b1, 14'h0, 1'(place.slot), 3'h0, 1'(place.way), 3'h0, 9'(place.bucket)};
     end
     expected[5] = {7'h0, hash1(key), 7'h0, hash0(key)};
     env.host.claim();
@@ -182,8 +217,8 @@ class corner_host_table_order extends dmp_corner_test;
     foreach (offsets[i]) begin
       env.host.read(offsets[i], data);
       if (data != expected[i])
-        error($sformatf("LOOKUP: 0x%03h reads 0x%08h, expected 0x%08h", offsets[i], data,
-                        expected[i]));
+        error($sformatf(
+              "LOOKUP: 0x%03h reads 0x%08h, expected 0x%08h", offsets[i], data, expected[i]));
     end
     env.host.release_command();
     lookups++;
@@ -244,10 +279,19 @@ class corner_host_table_order extends dmp_corner_test;
     deadline = {deadline_high[13:0], deadline_low};
     tlast_before = previous_frame.s0 - TLAST_TO_S0;
     expected = deadline_of(env.model.tod_at(tlast_before), LONG_TAL);
-    if (previous_frame.s0 != h - 1) error($sformatf("last frame before the STATE_READ at S0 %0d", previous_frame.s0));
+    if (previous_frame.s0 != h - 1)
+      error($sformatf("last frame before the STATE_READ at S0 %0d", previous_frame.s0));
     if (st != 1 || sq != previous_frame.sq_num || flags != 32'h3 || deadline != expected)
-      error($sformatf("STATE_READ at S0 %0d: st %0d sq 0x%08h flags %0d deadline 0x%012h, expected st 1 sq 0x%08h flags 011 deadline 0x%012h",
-                      h, st, sq, flags, deadline, previous_frame.sq_num, expected));
+      error($sformatf(
+            "STATE_READ at S0 %0d: st %0d sq 0x%08h flags %0d deadline 0x%012h, expected st 1 sq 0x%08h flags 011 deadline 0x%012h",
+            h,
+            st,
+            sq,
+            flags,
+            deadline,
+            previous_frame.sq_num,
+            expected
+            ));
     check_window("STATE_READ between frames");
     reader_enabled = 1'b1;
   endtask
@@ -278,8 +322,18 @@ class corner_host_table_order extends dmp_corner_test;
     way1_other = env.host.way_place(1, hash1(key), 0);
     stash_low = env.host.stash_place(1);
     stash_high = env.host.stash_place(3);
-    note($sformatf("key in bucket 0x%03h of way 0 and 0x%03h of way 1, %0d beats a frame",
-                   hash0(key), hash1(key), beats_of(SQ_BASE)));
+    note($sformatf(
+         "key in bucket 0x%03h of way 0 and 0x%03h of way 1, %0d beats a frame",
+         hash0(
+             key
+         ),
+         hash1(
+             key
+         ),
+         beats_of(
+             SQ_BASE
+         )
+         ));
 
     // Add, change the subscription, delete and add again in one place
     run_sequence(NO_SUB, '{way1, way1, way1, way1}, '{1, 1, 0, 1}, '{SUB_A, SUB_B, SUB_B, SUB_A},

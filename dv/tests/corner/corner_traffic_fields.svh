@@ -86,7 +86,7 @@ class corner_traffic_fields extends dmp_corner_test;
                     string text);
     bit [31:0] st_read;
     bit [31:0] sq_read;
-    bit [2:0] flags;
+    bit [ 2:0] flags;
     bit [45:0] deadline_read;
     read_state(sub, st_read, sq_read, flags, deadline_read);
     if (st_read != st_num || sq_read != sq_num || flags != 3'b011 || deadline_read != deadline)
@@ -115,12 +115,14 @@ class corner_traffic_fields extends dmp_corner_test;
 
     // One-octet values with the top bit set
     frame = widths(narrow, 32'd144, 1, 32'd255, 1, 32'd128, 1, 32'd255, 1);
-    check_frame(frame, REASON_INITIAL, "stNum 0x90, sqNum 0xFF, confRev 0x80, TAL 0xFF in one octet");
+    check_frame(frame, REASON_INITIAL,
+                "stNum 0x90, sqNum 0xFF, confRev 0x80, TAL 0xFF in one octet");
     timestamp = env.model.tod_at(last_job.tlast_cycle);
     expect_state(600, 32'd144, 32'd255, deadline_of(timestamp, 32'd255), "one-octet integers");
 
     frame = widths(narrow, 32'd144, 2, 32'd256, 4, 32'd128, 4, 32'h8000, 2);
-    check_frame(frame, REASON_RETRANSMISSION, "leading zeros on stNum, sqNum and confRev, TAL 0x8000");
+    check_frame(frame, REASON_RETRANSMISSION,
+                "leading zeros on stNum, sqNum and confRev, TAL 0x8000");
     timestamp = env.model.tod_at(last_job.tlast_cycle);
     expect_state(600, 32'd144, 32'd256, deadline_of(timestamp, 32'h8000), "two-octet TAL");
 
@@ -182,8 +184,8 @@ class corner_traffic_fields extends dmp_corner_test;
     foreach (values[i]) begin
       check_frame(boolean_frame(live, sq_num + 1, TAG_SIMULATION, values[i]), REASON_SIMULATION,
                   $sformatf("simulation 0x%02h on a live subscription", values[i]));
-      check_frame(boolean_frame(live, sq_num + 1, TAG_NDS_COM, values[i]), REASON_NDSCOM,
-                  $sformatf("ndsCom 0x%02h", values[i]));
+      check_frame(boolean_frame(live, sq_num + 1, TAG_NDS_COM, values[i]), REASON_NDSCOM, $sformatf(
+                  "ndsCom 0x%02h", values[i]));
     end
     sq_num++;
     check_frame(boolean_frame(live, sq_num, TAG_SIMULATION, 8'h00), REASON_RETRANSMISSION,
@@ -206,8 +208,7 @@ class corner_traffic_fields extends dmp_corner_test;
   endtask
 
   // Insert octets into a serialized frame
-  static function ied_octets_t insert_octets(ied_octets_t octets, int position,
-                                             ied_octets_t extra);
+  static function ied_octets_t insert_octets(ied_octets_t octets, int position, ied_octets_t extra);
     ied_octets_t result;
     foreach (octets[i]) begin
       if (i == position) result = {result, extra};
@@ -237,7 +238,7 @@ class corner_traffic_fields extends dmp_corner_test;
     octets = frame.serialize();
     octets[14] |= 8'h10;
     check(octets, REASON_INITIAL, "PCP 7 and DEI set", frame.ber_clean());
-    frame = counters(tagged_stream, 32'd1, 32'd2, 32'd5000);
+    frame  = counters(tagged_stream, 32'd1, 32'd2, 32'd5000);
     octets = frame.serialize();
     octets[14] |= 8'h10;
     check(octets, REASON_RETRANSMISSION, "DEI set", frame.ber_clean());
@@ -268,7 +269,7 @@ class corner_traffic_fields extends dmp_corner_test;
     check_frame(frame, REASON_UNMATCHED, "untagged frame of a VID 0xFFF key");
 
     // Only one tag is accepted
-    frame = counters(tagged_stream, 32'd1, 32'd3, 32'd5000);
+    frame  = counters(tagged_stream, 32'd1, 32'd3, 32'd5000);
     octets = insert_octets(frame.serialize(), 16, '{8'h81, 8'h00, 8'h00, 8'h2D});
     check(octets, REASON_NON_GOOSE, "two 0x8100 tags");
     octets = frame.serialize();
@@ -361,10 +362,10 @@ class corner_traffic_fields extends dmp_corner_test;
 
     foreach (patterns[k]) begin
       write_actions(patterns[k][0], patterns[k][1]);
-      check_frame(counters(plain, 32'd1, sq_num, 32'd5000), REASON_RETRANSMISSION,
-                  $sformatf("retransmission under actions 0x%08h", action_0));
-      check_frame(counters(plain, 32'd1, sq_num++, 32'd5000), REASON_DUPLICATE,
-                  $sformatf("duplicate under actions 0x%08h", action_0));
+      check_frame(counters(plain, 32'd1, sq_num, 32'd5000), REASON_RETRANSMISSION, $sformatf(
+                  "retransmission under actions 0x%08h", action_0));
+      check_frame(counters(plain, 32'd1, sq_num++, 32'd5000), REASON_DUPLICATE, $sformatf(
+                  "duplicate under actions 0x%08h", action_0));
       frame = counters(plain, 32'd1, sq_num, 32'd5000);
       frame.appid ^= 16'h8000;
       check_frame(frame, REASON_UNMATCHED, $sformatf("unmatched under actions 0x%08h", action_0));

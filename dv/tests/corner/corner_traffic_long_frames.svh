@@ -26,9 +26,8 @@ class corner_traffic_long_frames extends dmp_corner_test;
 
     // Boolean entries, and one octet string of two or three octets for the rest
     if (rest != 0) triples--;
-    for (int i = 0; i < triples; i++) frame.children[index].content = {
-      frame.children[index].content, 8'h83, 8'h01, 8'(i)
-    };
+    for (int i = 0; i < triples; i++)
+    frame.children[index].content = {frame.children[index].content, 8'h83, 8'h01, 8'(i)};
     if (rest != 0) begin
       frame.children[index].content = {frame.children[index].content, 8'h89, 8'(rest + 1)};
       for (int i = 0; i <= rest; i++) frame.children[index].content.push_back(8'h00);
@@ -61,8 +60,8 @@ class corner_traffic_long_frames extends dmp_corner_test;
   endfunction
 
   // Frame with its tlast in a chosen cycle and the reason worked out by hand
-  function dmp_tap_job plan(int port, ied_octets_t octets, longint tlast, int expected,
-                            string text, bit ber_clean = 1'b1);
+  function dmp_tap_job plan(int port, ied_octets_t octets, longint tlast, int expected, string text,
+                            bit ber_clean = 1'b1);
     planned_frame_t entry;
     dmp_tap_job job = send_at(port, octets, tlast, ber_clean, text);
     entry.port = port;
@@ -88,52 +87,141 @@ class corner_traffic_long_frames extends dmp_corner_test;
 
     // Longest frames, one octet or two past them, and a Length past the frame
     tlast = vif.cycle + LONGEST / 2 + 200;
-    void'(plan(0, sized(streams[0], 32'd1, LONGEST).serialize(), tlast, REASON_INITIAL,
-               "untagged GOOSE frame of 65,535 octets"));
-    void'(plan(1, sized(streams[1], 32'd1, LONGEST).serialize(), tlast + 1, REASON_INITIAL,
-               "tagged GOOSE frame of 65,535 octets"));
+    void'(plan(
+        0,
+        sized(
+            streams[0], 32'd1, LONGEST
+        ).serialize(),
+        tlast,
+        REASON_INITIAL,
+        "untagged GOOSE frame of 65,535 octets"
+    ));
+    void'(plan(
+        1,
+        sized(
+            streams[1], 32'd1, LONGEST
+        ).serialize(),
+        tlast + 1,
+        REASON_INITIAL,
+        "tagged GOOSE frame of 65,535 octets"
+    ));
     frame = sized(streams[2], 32'd1, LONGEST);
     frame.fcs_octets = 1;
-    void'(plan(2, frame.serialize(), tlast + 2, REASON_MAC_ERROR,
-               "GOOSE APDU of 65,535 octets and one more octet"));
+    void'(plan(
+        2,
+        frame.serialize(),
+        tlast + 2,
+        REASON_MAC_ERROR,
+        "GOOSE APDU of 65,535 octets and one more octet"
+    ));
     frame = sized(streams[3], 32'd1, LONGEST);
     frame.fcs_octets = 2;
-    void'(plan(3, frame.serialize(), tlast + 3, REASON_MAC_ERROR,
-               "tagged GOOSE APDU of 65,535 octets and two more octets"));
+    void'(plan(
+        3,
+        frame.serialize(),
+        tlast + 3,
+        REASON_MAC_ERROR,
+        "tagged GOOSE APDU of 65,535 octets and two more octets"
+    ));
     void'(plan(4, other_frame(LONGEST), tlast, REASON_NON_GOOSE, "IPv4 frame of 65,535 octets"));
-    void'(plan(5, other_frame(LONGEST + 1), tlast + 7, REASON_MAC_ERROR,
-               "IPv4 frame of 65,536 octets"));
-    void'(plan(6, apdu_past_end(streams[4]).serialize(), tlast + 5, REASON_TRUNCATED,
-               "untagged Length 0xFFFF in a frame of 65,535 octets"));
-    void'(plan(7, apdu_past_end(streams[5]).serialize(), tlast + 6, REASON_TRUNCATED,
-               "tagged Length 0xFFFF in a frame of 65,535 octets"));
+    void'(plan(
+        5, other_frame(LONGEST + 1), tlast + 7, REASON_MAC_ERROR, "IPv4 frame of 65,536 octets"
+    ));
+    void'(plan(
+        6,
+        apdu_past_end(
+            streams[4]
+        ).serialize(),
+        tlast + 5,
+        REASON_TRUNCATED,
+        "untagged Length 0xFFFF in a frame of 65,535 octets"
+    ));
+    void'(plan(
+        7,
+        apdu_past_end(
+            streams[5]
+        ).serialize(),
+        tlast + 6,
+        REASON_TRUNCATED,
+        "tagged Length 0xFFFF in a frame of 65,535 octets"
+    ));
     check_plans();
     note("first batch checked");
 
     // State after the rejected frames, and rejections inside long frames
     tlast = vif.cycle + LONGEST / 2 + 200;
-    void'(plan(0, sized(streams[0], 32'd2, LONGEST).serialize(), tlast, REASON_RETRANSMISSION,
-               "second untagged frame of 65,535 octets"));
+    void'(plan(
+        0,
+        sized(
+            streams[0], 32'd2, LONGEST
+        ).serialize(),
+        tlast,
+        REASON_RETRANSMISSION,
+        "second untagged frame of 65,535 octets"
+    ));
     frame = sized(streams[1], 32'd2, LONGEST);
     frame.fcs_octets = 1;
-    void'(plan(1, frame.serialize(), tlast - 1, REASON_MAC_ERROR,
-               "tagged APDU of 65,535 octets and one more octet"));
-    void'(plan(2, sized(streams[2], 32'd1, LONGEST).serialize(), tlast + 2, REASON_INITIAL,
-               "untagged frame of 65,535 octets after a MAC error"));
-    void'(plan(3, sized(streams[3], 32'd1, LONGEST - 1).serialize(), tlast + 3, REASON_INITIAL,
-               "tagged frame of 65,534 octets after a MAC error"));
+    void'(plan(
+        1,
+        frame.serialize(),
+        tlast - 1,
+        REASON_MAC_ERROR,
+        "tagged APDU of 65,535 octets and one more octet"
+    ));
+    void'(plan(
+        2,
+        sized(
+            streams[2], 32'd1, LONGEST
+        ).serialize(),
+        tlast + 2,
+        REASON_INITIAL,
+        "untagged frame of 65,535 octets after a MAC error"
+    ));
+    void'(plan(
+        3,
+        sized(
+            streams[3], 32'd1, LONGEST - 1
+        ).serialize(),
+        tlast + 3,
+        REASON_INITIAL,
+        "tagged frame of 65,534 octets after a MAC error"
+    ));
     frame = sized(streams[0], 32'd3, LONGEST);
     frame.pdu_length_delta = -1;
-    void'(plan(4, frame.serialize(), tlast + 4, REASON_BAD_LENGTH,
-               "goosePdu length 0x82 form one short in 65,535 octets"));
+    void'(plan(
+        4,
+        frame.serialize(),
+        tlast + 4,
+        REASON_BAD_LENGTH,
+        "goosePdu length 0x82 form one short in 65,535 octets"
+    ));
     frame = sized(streams[4], 32'd1, LONGEST - 1);
-    job = plan(5, frame.serialize(), tlast + 5, REASON_MAC_ERROR,
-               "frame of 65,534 octets with tuser on its last beat");
+    job = plan(
+        5,
+        frame.serialize(),
+        tlast + 5,
+        REASON_MAC_ERROR,
+        "frame of 65,534 octets with tuser on its last beat"
+    );
     job.tuser_beat = job.beats() - 1;
-    void'(plan(6, sized(streams[4], 32'd1, LONGEST).serialize(), tlast + 6, REASON_INITIAL,
-               "frame of 65,535 octets after a TRUNCATED and a MAC error"));
-    void'(plan(7, sized(streams[1], 32'd2, LONGEST).serialize(), tlast + 7, REASON_RETRANSMISSION,
-               "tagged frame of 65,535 octets after a MAC error"));
+    void'(plan(
+        6,
+        sized(
+            streams[4], 32'd1, LONGEST
+        ).serialize(),
+        tlast + 6,
+        REASON_INITIAL,
+        "frame of 65,535 octets after a TRUNCATED and a MAC error"
+    ));
+    void'(plan(
+        7,
+        sized(
+            streams[1], 32'd2, LONGEST
+        ).serialize(),
+        tlast + 7,
+        REASON_RETRANSMISSION,
+        "tagged frame of 65,535 octets after a MAC error"
+    ));
     check_plans();
     note("second batch checked");
     quiesce();

@@ -63,11 +63,12 @@ class corner_traffic_mac_errors extends dmp_corner_test;
             ));
     env.wait_until(job.tlast_cycle + VERDICT_LATENCY + 2);
     if (port_verdicts[p] != count + 1)
-      error($sformatf("%s: %0d verdicts on port %0d, expected one", text, port_verdicts[p] - count,
-                      p));
+      error($sformatf(
+            "%s: %0d verdicts on port %0d, expected one", text, port_verdicts[p] - count, p));
     else if (last_reason[p] != expected)
-      error($sformatf("%s: verdict %s, expected %s", text, reason_name(last_reason[p]),
-                      reason_name(expected)));
+      error($sformatf(
+            "%s: verdict %s, expected %s", text, reason_name(last_reason[p]), reason_name(expected)
+            ));
   endtask
 
   function ied_octets_t first_octets(ied_octets_t octets, int count);
@@ -180,13 +181,15 @@ class corner_traffic_mac_errors extends dmp_corner_test;
   // Frames of 1 to 21 octets
   task runts();
     dmp_ied_frame tagged_stream = make_stream(71, 1'b1);
-    ied_octets_t whole = counters(tagged_stream, 32'd1, 32'd1, 32'd5000).serialize();
+    ied_octets_t  whole = counters(tagged_stream, 32'd1, 32'd1, 32'd5000).serialize();
     for (int length = 1; length <= 21; length++)
-    expect_job(first_octets(whole, length), REASON_TRUNCATED, $sformatf(
-               "tagged GOOSE runt of %0d octets", length));
+      expect_job(first_octets(whole, length), REASON_TRUNCATED, $sformatf(
+                 "tagged GOOSE runt of %0d octets", length));
     expect_job(first_octets(whole, 1), REASON_MAC_ERROR, "one octet with tuser", 0);
-    expect_job(first_octets(whole, 1), REASON_MAC_ERROR, "one octet with tkeep 2'b00", -1, 0, 2'b00);
-    expect_job(first_octets(whole, 1), REASON_MAC_ERROR, "one octet with tkeep 2'b10", -1, 0, 2'b10);
+    expect_job(first_octets(whole, 1), REASON_MAC_ERROR, "one octet with tkeep 2'b00", -1, 0,
+               2'b00);
+    expect_job(first_octets(whole, 1), REASON_MAC_ERROR, "one octet with tkeep 2'b10", -1, 0,
+               2'b10);
     expect_job(first_octets(whole, 2), REASON_TRUNCATED, "two octets in one beat");
     note("runts checked");
   endtask
@@ -211,8 +214,11 @@ class corner_traffic_mac_errors extends dmp_corner_test;
     quiesce();
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_verdicts[p] - verdicts_before[p] != 40)
-        error($sformatf("port %0d: %0d verdicts for 40 runts 9 cycles apart", p,
-                        port_verdicts[p] - verdicts_before[p]));
+        error($sformatf(
+              "port %0d: %0d verdicts for 40 runts 9 cycles apart",
+              p,
+              port_verdicts[p] - verdicts_before[p]
+              ));
       if (last_reason[p] != REASON_TRUNCATED)
         error($sformatf("port %0d: last runt %s", p, reason_name(last_reason[p])));
       verdicts_before[p] = port_verdicts[p];
@@ -233,16 +239,23 @@ class corner_traffic_mac_errors extends dmp_corner_test;
     quiesce(30);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_verdicts[p] - verdicts_before[p] != 10)
-        error($sformatf("port %0d: %0d verdicts for 20 runts 8 cycles apart, expected 10", p,
-                        port_verdicts[p] - verdicts_before[p]));
+        error($sformatf(
+              "port %0d: %0d verdicts for 20 runts 8 cycles apart, expected 10",
+              p,
+              port_verdicts[p] - verdicts_before[p]
+              ));
       read_register(REG_PORT_OVERRUN_COUNT + 12'(4 * p), data);
       if (data != 32'(overrun_by_port[p]))
-        error($sformatf("port %0d: PORT_OVERRUN_COUNT %0d, expected %0d", p, data,
-                        overrun_by_port[p]));
+        error($sformatf(
+              "port %0d: PORT_OVERRUN_COUNT %0d, expected %0d", p, data, overrun_by_port[p]));
       read_register(REG_PORT_VERDICT_COUNT + 12'(4 * p), data);
       if (data != 32'(sent_by_port[p] - overrun_by_port[p]))
-        error($sformatf("port %0d: PORT_VERDICT_COUNT %0d, expected %0d", p, data,
-                        sent_by_port[p] - overrun_by_port[p]));
+        error($sformatf(
+              "port %0d: PORT_VERDICT_COUNT %0d, expected %0d",
+              p,
+              data,
+              sent_by_port[p] - overrun_by_port[p]
+              ));
     end
     note("runts 8 cycles apart checked on every port");
   endtask

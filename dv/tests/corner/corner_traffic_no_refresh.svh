@@ -26,7 +26,7 @@ class corner_traffic_no_refresh extends dmp_corner_test;
     frame = counters(stream, 32'd5, 32'd5, TAL_MS);
     frame.conf_rev = 32'd4;
     expect_verdict(0, frame.serialize(), REASON_INITIAL, "refresh");
-    lapse_ns = env.model.tod_at(last_job.tlast_cycle) + 64'(TAL_MS) * 64'd1_000_000;
+    lapse_ns  = env.model.tod_at(last_job.tlast_cycle) + 64'(TAL_MS) * 64'd1_000_000;
     latest_ns = lapse_ns + 64'd512 + 64'(NUM_SUBS + 4) * 64'd1000;
     note($sformatf("stream lapses at %0d ns, alarm expected by %0d ns", lapse_ns, latest_ns));
 
@@ -37,7 +37,9 @@ class corner_traffic_no_refresh extends dmp_corner_test;
       frame.conf_rev = 32'd4;
       // Near and after the lapse, only frames that fail a check or do not parse
       if (kind % 8 < 3 && env.ptp.tod_ns + 64'd100_000 >= lapse_ns) kind = 3;
-      case (kind++ % 8)
+      case (
+      kind++
+      % 8)
         0: begin
           frame.sq_num = 32'd5;
           expect_verdict(sent % NUM_PORTS, frame.serialize(), REASON_DUPLICATE, "duplicate");
@@ -92,8 +94,12 @@ class corner_traffic_no_refresh extends dmp_corner_test;
         continue;
       alarms++;
       if (records_read[i].timestamp < lapse_ns + 64'd512 || records_read[i].timestamp > latest_ns)
-        error($sformatf("ALARM at %0d ns, expected from %0d to %0d ns", records_read[i].timestamp,
-                        lapse_ns + 64'd512, latest_ns));
+        error($sformatf(
+              "ALARM at %0d ns, expected from %0d to %0d ns",
+              records_read[i].timestamp,
+              lapse_ns + 64'd512,
+              latest_ns
+              ));
     end
     if (alarms != 1) error($sformatf("%0d ALARM records read, expected 1", alarms));
 

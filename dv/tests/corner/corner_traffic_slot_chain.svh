@@ -61,14 +61,14 @@ class corner_traffic_slot_chain extends dmp_corner_test;
     int roll = $urandom_range(0, 99);
 
     if (roll < 25) begin
-      kind = "retransmission";
+      kind   = "retransmission";
       sq_num = next_count(sq_num);
     end else if (roll < 45) begin
-      kind = "new event";
+      kind   = "new event";
       st_num = next_count(st_num);
       sq_num = 0;
     end else if (roll < 52) begin
-      kind = "missed";
+      kind   = "missed";
       st_num = st_num + $urandom_range(2, 4);
       sq_num = 0;
     end else if (roll < 62) kind = "duplicate";
@@ -83,7 +83,7 @@ class corner_traffic_slot_chain extends dmp_corner_test;
     end else if (roll < 90) begin
       kind = "ndsCom";
     end else begin
-      kind = "sqNum far ahead";
+      kind   = "sqNum far ahead";
       sq_num = sq_num + $urandom_range(2, 1000);
     end
     kinds[kind]++;

@@ -24,8 +24,12 @@ class hsr_corner_config_edge extends dmp_hsr_corner_test;
     env.wait_until(access_cycle - 1);
     env.host.write(addr, data);
     if (env.host.last_access != access_cycle)
-      error($sformatf("write of 0x%03h meant for cycle %0d came in cycle %0d", addr,
-                      access_cycle, env.host.last_access));
+      error($sformatf(
+            "write of 0x%03h meant for cycle %0d came in cycle %0d",
+            addr,
+            access_cycle,
+            env.host.last_access
+            ));
   endtask
 
   // CTRL value from its fields
@@ -64,8 +68,12 @@ class hsr_corner_config_edge extends dmp_hsr_corner_test;
     write_at(beat + offset, REG_CTRL, after);
     env.wait_verdicts();
     if ((head_change ? job.seq_cycle : job.tlast_cycle) != beat)
-      error($sformatf("%s: beat in cycle %0d, meant for %0d", what,
-                      head_change ? job.seq_cycle : job.tlast_cycle, beat));
+      error($sformatf(
+            "%s: beat in cycle %0d, meant for %0d",
+            what,
+            head_change ? job.seq_cycle : job.tlast_cycle,
+            beat
+            ));
 
     // A write takes effect for beats after its access cycle
     case (change)
@@ -109,8 +117,8 @@ class hsr_corner_config_edge extends dmp_hsr_corner_test;
     for (int c = 0; c <= int'(PRP_END_ENABLE_ON); c++) begin
       change_e change = change_e'(c);
       for (int offset = -1; offset <= 1; offset++) run_change(change, offset);
-      progress($sformatf("%s checked with the write one cycle before, in and after the beat",
-                         change.name()));
+      progress($sformatf(
+               "%s checked with the write one cycle before, in and after the beat", change.name()));
     end
     env.read_counters();
     env.enable_engine();

@@ -48,9 +48,9 @@ class hsr_corner_reset_bounce extends dmp_hsr_corner_test;
   function int verdicts_between(longint first, longint last);
     int found = 0;
     for (int p = 0; p < NUM_RING; p++)
-      foreach (heads_seen[p][cycle]) if (cycle >= first && cycle <= last) found++;
+    foreach (heads_seen[p][cycle]) if (cycle >= first && cycle <= last) found++;
     for (int p = 0; p < NUM_TAPS; p++)
-      foreach (ends_seen[p][cycle]) if (cycle >= first && cycle <= last) found++;
+    foreach (ends_seen[p][cycle]) if (cycle >= first && cycle <= last) found++;
     return found;
   endfunction
 
@@ -84,12 +84,12 @@ class hsr_corner_reset_bounce extends dmp_hsr_corner_test;
       end
     join_none
     env.wait_cycles(2);
-    bounce_rise = env.cycle();
+    bounce_rise   = env.cycle();
     env.vif.rst_n = 1'b1;
     env.wait_cycles(high_cycles);
     env.vif.rst_n = 1'b0;
-    progress($sformatf("%s: rst_n rose in cycle %0d and fell in cycle %0d", what, bounce_rise,
-                       env.cycle()));
+    progress($sformatf(
+             "%s: rst_n rose in cycle %0d and fell in cycle %0d", what, bounce_rise, env.cycle()));
     env.wait_cycles(4);
     release_cycle = env.cycle();
     env.vif.rst_n = 1'b1;
@@ -126,7 +126,8 @@ class hsr_corner_reset_bounce extends dmp_hsr_corner_test;
     hand_checks++;
     if (ready_seen != release_cycle + 1026)
       hand_fail($sformatf(
-                "%s: ready rose in cycle %0d, expected %0d", what, ready_seen, release_cycle + 1026));
+                "%s: ready rose in cycle %0d, expected %0d", what, ready_seen, release_cycle + 1026
+                ));
 
     // Check no verdict came for the cut or early frames
     hand_checks++;
@@ -213,9 +214,16 @@ class hsr_corner_five_pending extends dmp_hsr_corner_test;
     window(KIND_B_END, end_b.tlast_cycle, first, last);
     window(KIND_I_END, end_i.tlast_cycle, first, last);
     if (first > last) begin
-      progress($sformatf("%s: beats in %0d %0d %0d %0d %0d, the first wait ends in %0d", what,
-                         head_a.seq_cycle, head_b.seq_cycle, end_a.tlast_cycle,
-                         end_b.tlast_cycle, end_i.tlast_cycle, last));
+      progress($sformatf(
+               "%s: beats in %0d %0d %0d %0d %0d, the first wait ends in %0d",
+               what,
+               head_a.seq_cycle,
+               head_b.seq_cycle,
+               end_a.tlast_cycle,
+               end_b.tlast_cycle,
+               end_i.tlast_cycle,
+               last
+               ));
       return 1'b0;
     end
     five_waiting++;
@@ -275,13 +283,14 @@ class hsr_corner_five_pending extends dmp_hsr_corner_test;
 
     // The A end slot is S, so A ends in S - 15 and B in S - 13, both waiting 11 cycles
     first_a = env.send_tlast_at(PORT_A, hsr(node(122), seq, 64, 4'h0), slot - 15, mac_error_a);
-    next_a = env.send_seq_at(PORT_A, hsr(node(123), seq, 64, 4'h0), slot - 6);
+    next_a  = env.send_seq_at(PORT_A, hsr(node(123), seq, 64, 4'h0), slot - 6);
     first_b = env.send_tlast_at(PORT_B, hsr(node(122), seq, 64, 4'h1), slot - 13);
-    next_b = env.send_seq_at(PORT_B, hsr(node(123), seq, 64, 4'h1), slot - 4, mac_error_b);
-    from_i = env.send_tlast_at(PORT_I, interlink(node(124), 64), slot + interlink_offset);
+    next_b  = env.send_seq_at(PORT_B, hsr(node(123), seq, 64, 4'h1), slot - 4, mac_error_b);
+    from_i  = env.send_tlast_at(PORT_I, interlink(node(124), 64), slot + interlink_offset);
     env.wait_verdicts();
-    if (!overlap(what, next_a, next_b, first_a, first_b, from_i) && interlink_offset >= -11 &&
-        interlink_offset <= -4)
+    if (!overlap(
+            what, next_a, next_b, first_a, first_b, from_i
+        ) && interlink_offset >= -11 && interlink_offset <= -4)
       error({what, ": the five descriptors did not wait together"});
   endtask
 
@@ -302,14 +311,14 @@ class hsr_corner_five_pending extends dmp_hsr_corner_test;
         end
       end
     end
-    settle($sformatf("%0d runt groups, %0d with five descriptors waiting", runt_groups,
-                     five_waiting));
+    settle($sformatf("%0d runt groups, %0d with five descriptors waiting", runt_groups, five_waiting
+           ));
 
     // Move the frame from I across the period
     for (int offset = -14; offset <= 0; offset++)
       back_to_back(seq++, offset, offset == -9, offset == -6);
-    settle($sformatf("back-to-back groups done, %0d groups with five descriptors waiting",
-                     five_waiting));
+    settle($sformatf(
+           "back-to-back groups done, %0d groups with five descriptors waiting", five_waiting));
     env.check_table(32);
   endtask
 endclass

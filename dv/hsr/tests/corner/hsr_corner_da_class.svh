@@ -10,9 +10,8 @@ class hsr_corner_da_class extends dmp_hsr_corner_test;
   endfunction
 
   // Frame with a PRP trailer of a given LSDU size as its last n octets, FCS added when set
-  function dmp_hsr_model_octets_t trailer_frame(bit [47:0] source, bit [15:0] seq, int n,
-                                                bit vlan, int lsdu_size,
-                                                bit [3:0] lan_id = LAN_ID_A);
+  function dmp_hsr_model_octets_t trailer_frame(bit [47:0] source, bit [15:0] seq, int n, bit vlan,
+                                                int lsdu_size, bit [3:0] lan_id = LAN_ID_A);
     dmp_hsr_model_octets_t octets;
     bit [47:0] destination = 48'h010C_CD01_0001;
     for (int i = 0; i < 6; i++) octets.push_back(destination[47-8*i-:8]);
@@ -23,7 +22,8 @@ class hsr_corner_da_class extends dmp_hsr_corner_test;
       octets.push_back(8'h00);
       octets.push_back(8'h05);
     end
-    while (octets.size() < 12 + (vlan ? 4 : 0) + 2) octets.push_back(octets.size() % 2 ? 8'hB5 : 8'h88);
+    while (octets.size() < 12 + (vlan ? 4 : 0) + 2)
+    octets.push_back(octets.size() % 2 ? 8'hB5 : 8'h88);
     while (octets.size() < n - 6) octets.push_back(8'($urandom));
     while (octets.size() > n - 6) void'(octets.pop_back());
     octets.push_back(seq[15:8]);
@@ -45,29 +45,39 @@ class hsr_corner_da_class extends dmp_hsr_corner_test;
       bit [47:0] destination = i < 0 ? LINK_LOCAL_BASE : LINK_LOCAL_BASE ^ (48'd1 << i);
       local_da.push_back(i < 4);
       for (int p = 0; p < NUM_TAPS; p++)
-        jobs[p].push_back(env.send(p, plain(node(150 + p), 64, destination)));
+      jobs[p].push_back(env.send(p, plain(node(150 + p), 64, destination)));
     end
     env.wait_verdicts();
     foreach (local_da[k]) begin
-      string what = $sformatf("%s DA %s", prp_mode ? "PRP" : "HSR",
-                              k == 0 ? "01-80-C2-00-00-00" : $sformatf("bit %0d flipped", k - 1));
+      string what = $sformatf(
+          "%s DA %s",
+          prp_mode ? "PRP" : "HSR",
+          k == 0 ? "01-80-C2-00-00-00" : $sformatf(
+              "bit %0d flipped", k - 1
+          )
+      );
       corner_end_seen_t seen;
       for (int p = 0; p < NUM_RING; p++)
-        expect_end({what, p == PORT_A ? " on A" : " on B"}, p, jobs[p][k],
-                   local_da[k] || prp_mode ? 3'b100 : 3'b000,
-                   local_da[k] ? REASON_LINK_LOCAL : prp_mode ? REASON_NO_TRAILER :
-                   REASON_UNTAGGED);
+      expect_end({what, p == PORT_A ? " on A" : " on B"}, p, jobs[p][k],
+                 local_da[k] || prp_mode ? 3'b100 : 3'b000,
+                 local_da[k] ? REASON_LINK_LOCAL : prp_mode ? REASON_NO_TRAILER : REASON_UNTAGGED);
       hand_checks++;
       if (!end_of(PORT_I, jobs[PORT_I][k], seen)) hand_fail({what, " on I: no end verdict"});
       else if (seen.dest != 3'b011 || seen.reason != (local_da[k] ? REASON_LINK_LOCAL :
                                                        REASON_ACCEPT) ||
                seen.edit != (local_da[k] ? EDIT_NONE : EDIT_ADD))
-        hand_fail($sformatf("%s on I: dest %03b edit %0d %s, expected dest 011 edit %0d %s",
-                            what, seen.dest, seen.edit, seen.reason.name(),
-                            local_da[k] ? 0 : 2, local_da[k] ? "LINK_LOCAL" : "ACCEPT"));
+        hand_fail($sformatf(
+                  "%s on I: dest %03b edit %0d %s, expected dest 011 edit %0d %s",
+                  what,
+                  seen.dest,
+                  seen.edit,
+                  seen.reason.name(),
+                  local_da[k] ? 0 : 2,
+                  local_da[k] ? "LINK_LOCAL" : "ACCEPT"
+                  ));
     end
-    progress($sformatf("%s: link-local DAs with each of the 48 bits flipped", prp_mode ? "PRP" :
-                       "HSR"));
+    progress($sformatf(
+             "%s: link-local DAs with each of the 48 bits flipped", prp_mode ? "PRP" : "HSR"));
   endtask
 
   // Supervision DAs and tags that the engine does not look through
@@ -143,18 +153,26 @@ class hsr_corner_da_class extends dmp_hsr_corner_test;
     env.configure(1'b1, 1'b1, with_fcs);
     foreach (limits[i]) begin
       dmp_hsr_tap_job job;
-      string what = $sformatf("PRP frame of %0d octets%s%s with LSDU size %0d", limits[i].n,
-                              limits[i].vlan ? string'(", VLAN") : string'(""),
-                              with_fcs ? string'(", FCS") : string'(""),
-                              limits[i].lsdu_size);
-      job = env.send(PORT_A, trailer_frame(node(170), 16'(next_seq++), limits[i].n,
-                                           limits[i].vlan, limits[i].lsdu_size));
+      string what = $sformatf(
+          "PRP frame of %0d octets%s%s with LSDU size %0d",
+          limits[i].n,
+          limits[i].vlan ? string'(", VLAN") : string'(""),
+          with_fcs ? string'(", FCS") : string'(""),
+          limits[i].lsdu_size
+      );
+      job = env.send(
+          PORT_A,
+          trailer_frame(
+              node(170), 16'(next_seq++), limits[i].n, limits[i].vlan, limits[i].lsdu_size)
+      );
       env.wait_verdicts();
       expect_end(what, PORT_A, job, 3'b100, limits[i].good ? REASON_ACCEPT : REASON_NO_TRAILER);
     end
     fcs = 1'b0;
-    progress($sformatf("PRP trailer limits checked%s",
-                       with_fcs ? string'(" with the FCS on the tap") : string'("")));
+    progress(
+        $sformatf(
+        "PRP trailer limits checked%s", with_fcs ? string'(" with the FCS on the tap") : string'("")
+        ));
   endtask
 
   // Good trailers with every kind of LanId
@@ -189,9 +207,9 @@ class hsr_corner_da_class extends dmp_hsr_corner_test;
     bit [15:0] expected[3];
     env.configure(1'b1);
     read_seq_counter(first);
-    jobs[0] = env.send(PORT_I, hsr(node(190), 16'h1234, 70));
-    jobs[1] = env.send(PORT_I, interlink(node(191), 80), 0, 1'b1);
-    jobs[2] = env.send(PORT_I, interlink(node(192), 90));
+    jobs[0]  = env.send(PORT_I, hsr(node(190), 16'h1234, 70));
+    jobs[1]  = env.send(PORT_I, interlink(node(191), 80), 0, 1'b1);
+    jobs[2]  = env.send(PORT_I, interlink(node(192), 90));
     expected = '{first, 16'h0, first + 16'h1};
     env.wait_verdicts();
     foreach (jobs[i]) begin
@@ -204,10 +222,18 @@ class hsr_corner_da_class extends dmp_hsr_corner_test;
                seen.edit != (good ? EDIT_ADD : EDIT_NONE) ||
                seen.reason != (good ? REASON_ACCEPT : REASON_MAC_ERROR) ||
                (good && seen.seq != expected[i]))
-        hand_fail($sformatf("%s: dest %03b edit %0d %s seq %04h, expected dest %03b edit %0d %s seq %04h",
-                            what, seen.dest, seen.edit, seen.reason.name(), seen.seq,
-                            good ? 3'b011 : 3'b000, good ? 2 : 0,
-                            good ? "ACCEPT" : "MAC_ERROR", expected[i]));
+        hand_fail($sformatf(
+                  "%s: dest %03b edit %0d %s seq %04h, expected dest %03b edit %0d %s seq %04h",
+                  what,
+                  seen.dest,
+                  seen.edit,
+                  seen.reason.name(),
+                  seen.seq,
+                  good ? 3'b011 : 3'b000,
+                  good ? 2 : 0,
+                  good ? "ACCEPT" : "MAC_ERROR",
+                  expected[i]
+                  ));
     end
     progress("HSR-tagged and errored frames from I in PRP checked");
   endtask

@@ -30,8 +30,12 @@ class hsr_corner_irq_clear extends dmp_hsr_corner_test;
     env.wait_until(access_cycle - 1);
     env.host.write(addr, data);
     if (env.host.last_access != access_cycle)
-      error($sformatf("write of 0x%03h meant for cycle %0d came in cycle %0d", addr,
-                      access_cycle, env.host.last_access));
+      error($sformatf(
+            "write of 0x%03h meant for cycle %0d came in cycle %0d",
+            addr,
+            access_cycle,
+            env.host.last_access
+            ));
   endtask
 
   function int bit_of(source_e source);
@@ -70,9 +74,15 @@ class hsr_corner_irq_clear extends dmp_hsr_corner_test;
         // The head token of a new key evicts, with its slot as the anchor
         bit [47:0] source_address = node(evict_node);
         anchor = env.slot_of(KIND_A_HEAD, env.cycle() + 40);
-        void'(env.send_seq_at(PORT_A, hsr(source_address, dmp_hsr_seq_in_bucket(
-                              source_address, 6'(evict_node % 64), 10'(bucket))),
-                              anchor - SLOT_LEAD));
+        void'(env.send_seq_at(
+            PORT_A,
+            hsr(
+                source_address,
+                dmp_hsr_seq_in_bucket(
+                    source_address, 6'(evict_node % 64), 10'(bucket))
+            ),
+            anchor - SLOT_LEAD
+        ));
         evict_node++;
       end
       default: begin
@@ -105,19 +115,28 @@ class hsr_corner_irq_clear extends dmp_hsr_corner_test;
 
       // Every event is seen, either as a set bit after the write or as irq before it
       if (!still_set && !seen)
-        hand_fail($sformatf("%s cleared with the write %0d cycles from the anchor: lost", 
-                            source.name(), offset));
+        hand_fail(
+            $sformatf(
+            "%s cleared with the write %0d cycles from the anchor: lost", source.name(), offset));
       if (still_set && cleared_once)
-        hand_fail($sformatf("%s still set after a write %0d cycles from the anchor, later than one that cleared it",
-                            source.name(), offset));
+        hand_fail($sformatf(
+                  "%s still set after a write %0d cycles from the anchor, later than one that cleared it",
+                  source.name(),
+                  offset
+                  ));
       if (!still_set) cleared_once = 1'b1;
       else kept++;
     end
     hand_checks++;
     if (!cleared_once || kept == 0)
       hand_fail($sformatf("%s: the writes did not cross the event (%s)", source.name(), pattern));
-    progress($sformatf("%s cleared at offsets %0d to %0d: %s (1 kept, 0 cleared after irq)",
-                       source.name(), first, last, pattern));
+    progress($sformatf(
+             "%s cleared at offsets %0d to %0d: %s (1 kept, 0 cleared after irq)",
+             source.name(),
+             first,
+             last,
+             pattern
+             ));
   endtask
 
   task body();
@@ -129,8 +148,15 @@ class hsr_corner_irq_clear extends dmp_hsr_corner_test;
     // Five live entries in one bucket, so that every further key evicts one
     for (int w = 0; w < NUM_WAYS; w++) begin
       bit [47:0] source_address = node(evict_node);
-      void'(env.send(PORT_A, hsr(source_address, dmp_hsr_seq_in_bucket(
-                     source_address, 6'(evict_node % 64), 10'(bucket))), env.cycle() + 2));
+      void'(env.send(
+          PORT_A,
+          hsr(
+              source_address,
+              dmp_hsr_seq_in_bucket(
+                  source_address, 6'(evict_node % 64), 10'(bucket))
+          ),
+          env.cycle() + 2
+      ));
       evict_node++;
       env.wait_cycles(40);
     end

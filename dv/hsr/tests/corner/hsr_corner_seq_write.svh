@@ -9,8 +9,12 @@ class hsr_corner_seq_write extends dmp_hsr_corner_test;
     env.wait_until(access_cycle - 1);
     env.host.write(addr, data);
     if (env.host.last_access != access_cycle)
-      error($sformatf("write of 0x%03h meant for cycle %0d came in cycle %0d", addr,
-                      access_cycle, env.host.last_access));
+      error($sformatf(
+            "write of 0x%03h meant for cycle %0d came in cycle %0d",
+            addr,
+            access_cycle,
+            env.host.last_access
+            ));
   endtask
 
   function void expect_seq(string what, dmp_hsr_tap_job job, bit [15:0] seq);
@@ -18,8 +22,8 @@ class hsr_corner_seq_write extends dmp_hsr_corner_test;
     hand_checks++;
     if (!end_of(PORT_I, job, seen)) hand_fail({what, ": no end verdict"});
     else if (seen.edit != EDIT_ADD || seen.seq != seq)
-      hand_fail($sformatf("%s: edit %0d seq %04h, expected edit 2 seq %04h", what, seen.edit,
-                          seen.seq, seq));
+      hand_fail($sformatf(
+                "%s: edit %0d seq %04h, expected edit 2 seq %04h", what, seen.edit, seen.seq, seq));
   endfunction
 
   // Write the counter relative to maintenance slot m, enable, and send frames from I whose
@@ -38,10 +42,10 @@ class hsr_corner_seq_write extends dmp_hsr_corner_test;
     env.disable_engine();
     env.wait_cycles(40);
     read_seq_counter(previous);
-    slot = env.slot_of(KIND_MAINT, env.cycle() + 40);
+    slot   = env.slot_of(KIND_MAINT, env.cycle() + 40);
 
     // End token of I in slot m + 10, then one in a later period
-    first = env.send_tlast_at(PORT_I, interlink(node(500)), slot + 10 - SLOT_LEAD);
+    first  = env.send_tlast_at(PORT_I, interlink(node(500)), slot + 10 - SLOT_LEAD);
     second = env.send_tlast_at(PORT_I, interlink(node(501)), slot + 40);
     if (host_read) write_at(slot - 8, REG_TABLE_CMD, 32'h0001_0000 | 32'(value[9:0]));
     write_at(slot + write_offset, REG_SEQ_COUNTER, 32'(value));

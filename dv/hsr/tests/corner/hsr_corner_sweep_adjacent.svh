@@ -82,8 +82,9 @@ class hsr_corner_sweep_adjacent extends dmp_hsr_corner_test;
     if (meeting == I_END_BEFORE) env.host.write(REG_SEQ_COUNTER, 32'(seq));
     env.wait_cycles(30);
     env.write_ctrl(1'b1, 1'b0, cut_through);
-    progress($sformatf("%s: bucket %0d swept in slot %0d, next visit in slot %0d", what, bucket,
-                       passed, visit));
+    progress($sformatf(
+             "%s: bucket %0d swept in slot %0d, next visit in slot %0d", what, bucket, passed, visit
+             ));
 
     // Five entries seen on A only, which expire long before the next visit
     for (int w = 0; w < NUM_WAYS; w++) begin
@@ -111,8 +112,13 @@ class hsr_corner_sweep_adjacent extends dmp_hsr_corner_test;
     endcase
     env.wait_until(visit - 6);
     if (env.model.sweep_bucket != bucket)
-      error($sformatf("%s: the sweeper is at bucket %0d before slot %0d, bucket %0d expected",
-                      what, env.model.sweep_bucket, visit, bucket));
+      error($sformatf(
+            "%s: the sweeper is at bucket %0d before slot %0d, bucket %0d expected",
+            what,
+            env.model.sweep_bucket,
+            visit,
+            bucket
+            ));
     env.wait_verdicts();
 
     // One visit counts the four or five expired entries, the token's reuse of an expired
@@ -121,12 +127,14 @@ class hsr_corner_sweep_adjacent extends dmp_hsr_corner_test;
     read_counter_now(CNT_LIVE_EVICT, live_after);
     hand_checks++;
     if (unique_after - unique_before != NUM_WAYS)
-      hand_fail($sformatf("%s: CntUniqueA rose by %0d, expected %0d", what,
-                          unique_after - unique_before, NUM_WAYS));
+      hand_fail(
+          $sformatf(
+          "%s: CntUniqueA rose by %0d, expected %0d", what, unique_after - unique_before, NUM_WAYS
+          ));
     hand_checks++;
     if (live_after != live_before)
-      hand_fail($sformatf("%s: CNT_LIVE_EVICT rose by %0d, expected 0", what,
-                          live_after - live_before));
+      hand_fail($sformatf(
+                "%s: CNT_LIVE_EVICT rose by %0d, expected 0", what, live_after - live_before));
 
     // Verdicts of the token's frame
     case (meeting)
@@ -136,8 +144,15 @@ class hsr_corner_sweep_adjacent extends dmp_hsr_corner_test;
         if (!end_of(PORT_I, job, seen)) hand_fail({what, ": no end verdict on I"});
         else if (seen.dest != 3'b011 || seen.edit != EDIT_ADD || seen.reason != REASON_ACCEPT ||
                  seen.seq != seq)
-          hand_fail($sformatf("%s: end verdict on I dest %03b edit %0d %s seq %04h, expected dest 011 edit 2 ACCEPT seq %04h",
-                              what, seen.dest, seen.edit, seen.reason.name(), seen.seq, seq));
+          hand_fail($sformatf(
+                    "%s: end verdict on I dest %03b edit %0d %s seq %04h, expected dest 011 edit 2 ACCEPT seq %04h",
+                    what,
+                    seen.dest,
+                    seen.edit,
+                    seen.reason.name(),
+                    seen.seq,
+                    seq
+                    ));
         expected_flags = 6'b001111;
       end
       B_END_BEFORE: begin
@@ -164,14 +179,33 @@ class hsr_corner_sweep_adjacent extends dmp_hsr_corner_test;
     env.host.read_bucket(bucket, words);
     hand_checks++;
     if (flags_of(words, 0) != expected_flags || tag_of(words, 0) != {source, seq[15:10]})
-      hand_fail($sformatf("%s: way 0 of bucket %0d holds tag %014h flags %06b, expected %014h %06b",
-                          what, bucket, tag_of(words, 0), flags_of(words, 0),
-                          {source, seq[15:10]}, expected_flags));
+      hand_fail($sformatf(
+                "%s: way 0 of bucket %0d holds tag %014h flags %06b, expected %014h %06b",
+                what,
+                bucket,
+                tag_of(
+                    words, 0
+                ),
+                flags_of(
+                    words, 0
+                ),
+                {
+                  source, seq[15:10]
+                },
+                expected_flags
+                ));
     for (int w = 1; w < NUM_WAYS; w++) begin
       hand_checks++;
       if (flags_of(words, w) != 0)
-        hand_fail($sformatf("%s: way %0d of bucket %0d has flags %06b, expected free", what, w,
-                            bucket, flags_of(words, w)));
+        hand_fail($sformatf(
+                  "%s: way %0d of bucket %0d has flags %06b, expected free",
+                  what,
+                  w,
+                  bucket,
+                  flags_of(
+                      words, w
+                  )
+                  ));
     end
 
     // The own frame of I comes back on A and is removed
@@ -182,8 +216,14 @@ class hsr_corner_sweep_adjacent extends dmp_hsr_corner_test;
       expect_end({what, " own frame back on A"}, PORT_A, back, 3'b000, REASON_OWN);
     end
     env.read_counters();
-    progress($sformatf("%s: token %0d cycles from the visit of bucket %0d checked", what,
-                       distance_of(meeting), bucket));
+    progress($sformatf(
+             "%s: token %0d cycles from the visit of bucket %0d checked",
+             what,
+             distance_of(
+                 meeting
+             ),
+             bucket
+             ));
 
     // Flush, so that no entry of this round is swept during the next one
     env.disable_engine();
@@ -196,6 +236,6 @@ class hsr_corner_sweep_adjacent extends dmp_hsr_corner_test;
     env.host.write(REG_FORGET_TIME, 32'd1);
     for (int m = 0; m <= int'(A_END_AFTER); m++) run_meeting(meeting_e'(m));
     env.require_cover('{"sweep counts a full bucket of one-LAN entries",
-                        "insert into an expired way"});
+                      "insert into an expired way"});
   endtask
 endclass

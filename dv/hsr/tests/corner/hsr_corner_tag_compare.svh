@@ -27,8 +27,11 @@ class hsr_corner_tag_compare extends dmp_hsr_corner_test;
     string what = $sformatf("%s tag bit %0d", prp_mode ? "PRP" : "HSR", tag_bit);
     key_of(base_tag, bucket, base_source, base_seq);
     key_of(other_tag, bucket, other_source, other_seq);
-    if (dmp_hsr_bucket(other_source, other_seq) != 10'(bucket) ||
-        dmp_hsr_bucket(base_source, base_seq) != 10'(bucket))
+    if (dmp_hsr_bucket(
+            other_source, other_seq
+        ) != 10'(bucket) || dmp_hsr_bucket(
+            base_source, base_seq
+        ) != 10'(bucket))
       error($sformatf("%s: keys built outside bucket %0d", what, bucket));
     if (prp_mode) begin
       void'(env.send(PORT_A, prp(base_source, base_seq, LAN_ID_A), env.cycle() + 2));
