@@ -464,9 +464,11 @@ Over the 19 runs every one of the 117 bins of the covergroups listed below
 was hit.
 
 The thirteen tests from ``tc_top_register_errors`` to ``tc_top_irq_mask``
-were run one at a time on their listed seeds. Ten pass. ``tc_top_event_timing``, ``tc_top_counters_traffic`` and
-``tc_top_capture_timing`` fail and are listed with their reasons in the
-known issues.
+were run one at a time on their listed seeds. Ten passed at once. The other
+three failed first and pass since the engine was brought to the
+specification: ``irq`` now follows what a read shows, a pop is judged by its
+access phase, and the specification gives the read cycle of a frame counter
+(three cycles after its tlast beat leaves).
 
 .. list-table::
    :header-rows: 1
@@ -486,17 +488,16 @@ known issues.
      - pass
      - 30 checks, 65 steps
    * - ``tc_top_event_timing``
-     - fail
-     - Frame counters show a frame in the third cycle after its tlast beat
-       leaves, and ``irq`` rises with the first read that shows a step
+     - pass
+     - Each frame counter read before, at and after its read cycle, and
+       ``irq`` one cycle after the first read that shows a step
    * - ``tc_top_counters_traffic``
-     - fail
-     - 4,866 reads under traffic, two counter reads one below the model's
-       bound from the same lag
+     - pass
+     - Counter reads under traffic within the model's bounds
    * - ``tc_top_capture_timing``
-     - fail
-     - A pop 3 cycles after a record enters removes it before any read can
-       show it
+     - pass
+     - A pop whose access phase comes before a record is readable leaves it
+       in the queue
 
 Cover points
 ------------
