@@ -227,7 +227,7 @@ ports, MAC contract, formats, correction rules, registers and reset.
 | Fields against tshark's PTP dissector | equal | messageType, domainNumber, sequenceId and correctionField equal on every compared frame | `make test` (`tc_top/*`) |
 | RTL line and branch coverage, cover points | 90%, every cover point | 773 of 773 lines and 421 of 421 branches of `rtl/tc/`, 117 of 117 cover bins, no exclusion | `make coverage` |
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 1 proved equivalent by eqy (`m081`), 1 waived as equivalent without a proof (`m069`) | `make mutants` (transparent-clock units) |
-| Corrector octets, beats and bound, capture drain | proved, a bounded proof with its depth | beat count proved without a bound (pdr). Framing, octets outside the windows and the hold bound to depths 14 to 18 with free gaps and stalls, 34 to 40 with a busy stream, at frames of up to 24 beats. Capture drain in order and without loss to depth 12 | `make formal` |
+| Corrector octets, beats, context and bound, capture drain | proved, a bounded proof with its depth | beat count, framing, octets outside the windows and the first-beat context of the correction stage proved without a bound (k-induction at depth 4) with free gaps and stalls, at frames of up to 24 beats (32 for the context). The hold bound to depth 21 with free gaps and stalls and 40 with a busy stream. Capture drain in order and without loss to depth 12 | `make formal` |
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.58 ns worst setup slack (slow corner, on an input path), +6.56 ns between flops, 95,592 cells with 17,783 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros | `make synth SYNTH_TOP=dmp_tc_top` |
 
 The engine is synthesized and timed but not laid out.
