@@ -18,31 +18,17 @@ Targets and sign-off steps
 * The full design is not laid out as a whole. It has about 106,000 cells and
   22 SRAM macros after ``make synth``, well past the 40,000 cells up to which
   the layout flow is run whole, so ``make pnr`` lays out one unit at a time
-  (``PNR_TOP``) and takes the whole design through global placement only
-  (``make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``).
-* The whole design missed setup after global placement (``make pnr
-  PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``), with -0.98 ns at the slow corner
-  on three paths between units. All three ran through the S0 multiplexer of
-  the slot scheduler into the address pins of a way SRAM of the match table
-  (from ``u_init_ctrl``, ``u_slot_scheduler`` and ``u_regs``). The scheduler
-  now registers its token and the table's initialization pass, which removes
-  these paths and adds one cycle to L (22 cycles). The placement has not been
-  repeated on that RTL. Paths from ``tap_tdata`` into the BER walkers have
-  -1.05 ns before timing repair and meet timing in the parser's own layout.
-  The other 79 unit pairs met setup, and the fast corner had +2.79 ns or
-  more.
-* The slot scheduler layout missed sign-off in two attempts on the RTL
-  before the token register. Under an even split of the boundaries its S0
-  multiplexer from the parser inputs to the output could not meet setup
-  (-3.50 ns after clock tree synthesis). Under the flop budget (Timing, Unit
-  boundaries) setup was met (+0.002 ns after clock tree synthesis), but the
-  flow stopped in hold repair at its limit of 3,208 buffers with -0.066 ns
-  left on the 2,512 inputs that ``pending_desc_q`` captured. That copy is
-  gone, because the scheduler now reads a waiting descriptor from the parser,
-  which holds it for a tap-rule interval. A third layout on that RTL, on a
-  500 um core for its 3,181 ports, routed globally without overflow with
-  +0.88 ns setup and +0.20 ns hold (estimated wires), but its detailed
-  routing did not end before the deadline.
+  (``PNR_TOP``) and takes the whole design through placement only
+  (``PNR_STAGE=3_3_place_gp`` or ``place_repair_timing``).
+* The whole design has no setup margin at its switch inputs after
+  placement. After global placement alone (``make pnr PNR_TOP=dmp_top
+  PNR_STAGE=3_3_place_gp``) the ``input`` group has -1.45 ns at the slow
+  corner, from ``tap_tdata`` through about twenty levels of a BER walker, at
+  the gate sizes of synthesis. Carried on through the flow's resizing,
+  detailed placement and setup repair (``PNR_STAGE=place_repair_timing``),
+  the same path has +0.01 ns and nothing is negative. Every one of the 73
+  unit pairs meets setup at both stages. Registering the taps in the parser
+  would give these paths margin and add one cycle to L.
 * The match table and event queue layouts are not finished. Their first
   layouts stopped in global routing on congestion, because the macro placer
   stacked the SRAMs in columns with 40 um channels between facing pin edges

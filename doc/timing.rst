@@ -322,6 +322,20 @@ attempt of the match table and the event queue has the macro rows.
        global routing without overflow and its repair, 7,538 cells, +0.88 ns
        setup (the ``sched_table_token_s0`` outputs at the slow corner) and
        +0.20 ns hold. Detailed routing did not end before the deadline
+   * - ``dmp_slot_scheduler``
+     - 3, resumed
+     - Not met. Detailed routing from the same global route left 12,552
+       violations after its first pass and 7,688 after its second, nearly all
+       Metal2 shorts and spacing among the cells' pin accesses, and was
+       stopped in its third pass
+   * - ``dmp_slot_scheduler``
+     - 4
+     - Met: 7,552 cells without fill, every net routed, 0 DRC, +1.01 ns
+       setup (the outputs at the slow corner) and +0.20 ns hold. The cells
+       are placed at a density of 0.35, and global routing keeps a quarter
+       of every layer for the detailed router (``syn/dmp_fastroute.tcl``).
+       Detailed routing ended after five passes (6,035 violations after the
+       first)
    * - ``dmp_regs``
      - 1
      - -1.70 ns setup after clock tree synthesis from ``init_regs_ready``

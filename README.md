@@ -91,7 +91,7 @@ customer's figures.
 | Supervision layout at 80 MHz | routed, no DRC, no negative slack | 6,815 cells, +3.34 ns setup, +0.02 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
 | Register block layout at 80 MHz | routed, no DRC, no negative slack | 5,552 cells, +0.15 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_regs` |
 | Verdict stage layout at 80 MHz | routed, no DRC, no negative slack | +1.84 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_verdict` |
-| Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | not finished: on the RTL with the registered token 7,538 cells, global routing without overflow, +0.88 ns setup (token outputs, slow corner) and +0.20 ns hold after global routing, detailed routing not finished at the deadline. Two attempts on the RTL before it missed | `make pnr PNR_TOP=dmp_slot_scheduler` |
+| Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | 7,552 cells, +1.01 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_slot_scheduler` |
 | Match table layout at 80 MHz | routed, no DRC, no negative slack | not finished: with the macro rows 19,404 cells, global routing without overflow, 0.00 ns setup and +0.20 ns hold after global routing, detailed routing not finished at the deadline. Earlier attempts stopped on congestion | `make pnr PNR_TOP=dmp_match_table` |
 | Event queue layout at 80 MHz | routed, no DRC, no negative slack | not finished: with the macro rows 21,064 cells, global routing without overflow, +0.01 ns setup and +0.16 ns hold after global routing, detailed routing stopped at the deadline. Earlier attempts stopped on congestion | `make pnr PNR_TOP=dmp_event_queue` |
 
