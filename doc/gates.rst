@@ -62,9 +62,9 @@ unknown.
      - 2,524
      - 6
    * - ``dmp_tc_top``
-     - 184,621
-     - 17,783
-     - 12,985
+     - 185,131
+     - 17,789
+     - 12,986
      - 4
 
 The SRAM macros are simulated with the models in
@@ -292,11 +292,11 @@ Results
        record and 92 register reads, 5 corrections within 0.5 ns of the
        wire, and 15 PTP frames each way decoded by tshark with no difference
 
-The figures come from one run of ``make gates`` for each top, made in the
-order ``dmp_tc_top``, ``dmp_hsr_top``, ``dmp_top`` on one revision of the
-RTL. The ``dmp_hsr_top`` and ``dmp_top`` runs synthesized their own netlists.
-For ``dmp_tc_top`` the flow's synthesis step was run just before, with the
-command that ``make gates`` uses, and the run took that netlist as current.
+The figures come from one run of ``make gates`` for each top, and each run
+synthesized its own netlist. The ``dmp_hsr_top`` and ``dmp_top`` runs were
+made on the current RTL of those blocks. The ``dmp_tc_top`` run was repeated
+after the transparent-clock register fixes (``irq`` and the capture pop) and
+took 20 minutes with its synthesis.
 
 .. list-table::
    :header-rows: 1

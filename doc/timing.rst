@@ -280,13 +280,23 @@ their own in ``syn/config.mk`` (see Macro rows of the match table and the
 event queue below) and take no options. The slot scheduler has a 500 um
 square core, whose edges hold its 3,181 ports at one track of spacing.
 
+Global routing in the platform's set-up keeps only 5 percent of each layer
+back, and the first detailed routing of the scheduler and of the event queue
+on a clean global route ended its first pass with 12,552 and 20,582
+violations, nearly all Metal2 and Metal3 shorts and spacing among the cells'
+pin accesses. Both units therefore take ``syn/dmp_fastroute.tcl``, which keeps
+a quarter of every layer for the detailed router, and place their cells at a
+lower density (0.35 for the scheduler, 0.4 for the event queue band).
+
 The table gives the state of each unit, with slack over both corners and
 extracted parasitics where the unit was routed. The command is
 ``make pnr PNR_TOP=<unit>``, with the two options above for supervision and
 for the first two attempts of the match table and the event queue. A first
 attempt was laid out under an even split of every boundary, before the flop
 row of the budget existed, and a second under the budgets above. The third
-attempt of the match table and the event queue has the macro rows.
+attempt of the match table and the event queue has the macro rows, and the
+fourth the routing capacity above (event queue) or the clock port on the
+east edge (match table).
 
 .. list-table::
    :header-rows: 1
