@@ -383,6 +383,24 @@ east edge (match table).
        follows global routing (``sup_queue_valid`` into the staging records
        at the slow corner) and +0.16 ns hold. Detailed routing was stopped
        in pin access, because it could not end before the deadline
+   * - ``dmp_event_queue``
+     - 3, resumed
+     - Not met. Detailed routing from the same global route left 20,582
+       violations after its first pass, nearly all Metal2 and Metal3 shorts
+       and spacing, and was stopped in its second pass
+   * - ``dmp_event_queue``
+     - 4
+     - Not met, by 0.17 ns of setup. Band at a density of 0.4 and a quarter
+       of every layer kept for the detailed router: global routing without
+       overflow and +0.09 ns setup after its repair, detailed routing ended
+       with 0 violations after five passes and three antenna repairs. With
+       extracted parasitics every net is routed, 0 DRC, hold +0.055 ns, but
+       the ``input`` group has -0.17 ns at the slow corner (+3.64 ns at the
+       fast corner), from ``sup_queue_valid`` into ``stage_record_q``. The
+       path has half the period under the unit budget and carries three
+       hold buffers of about 2 ns in all, which the minimum input delay
+       asks for because it leaves out the clock latency of the driving
+       flop (0.97 ns at the capturing flop here)
    * - ``dmp_supervision``
      - 1
      - Not met, laid out for information before the state-stage boundary

@@ -93,7 +93,7 @@ customer's figures.
 | Verdict stage layout at 80 MHz | routed, no DRC, no negative slack | +1.84 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_verdict` |
 | Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | 7,552 cells, +1.01 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_slot_scheduler` |
 | Match table layout at 80 MHz | routed, no DRC, no negative slack | not finished: with the macro rows 19,404 cells, global routing without overflow, 0.00 ns setup and +0.20 ns hold after global routing, detailed routing not finished at the deadline. Earlier attempts stopped on congestion | `make pnr PNR_TOP=dmp_match_table` |
-| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not finished: with the macro rows 21,064 cells, global routing without overflow, +0.01 ns setup and +0.16 ns hold after global routing, detailed routing stopped at the deadline. Earlier attempts stopped on congestion | `make pnr PNR_TOP=dmp_event_queue` |
+| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not met by 0.17 ns: 21,207 cells without fill, every net routed, 0 DRC, +0.055 ns hold, but -0.17 ns setup at the slow corner from `sup_queue_valid` through hold buffers into the staging records. Earlier attempts stopped on congestion or in detailed routing | `make pnr PNR_TOP=dmp_event_queue` |
 
 Layout figures are with extracted parasitics at both corners. `make synth`
 times the netlist without wires. The whole design is past the size at which
