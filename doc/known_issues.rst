@@ -29,21 +29,18 @@ Targets and sign-off steps
   the same path has +0.01 ns and nothing is negative. Every one of the 73
   unit pairs meets setup at both stages. Registering the taps in the parser
   would give these paths margin and add one cycle to L.
-* The match table and event queue layouts are not finished. Their first
-  layouts stopped in global routing on congestion, because the macro placer
-  stacked the SRAMs in columns with 40 um channels between facing pin edges
-  (Timing, Macro rows of the match table and the event queue). With the
-  macro rows of ``syn/config.mk`` the match table routes globally without
-  overflow and has 0.00 ns setup (the ``table_rmw_token_s3`` outputs at the
-  slow corner) and +0.20 ns hold after the repair that follows global
-  routing, but its detailed routing was still in pin access at the deadline.
-  The event queue routes globally without overflow as well, with +0.01 ns
-  setup (``sup_queue_valid`` into the staging records, through hold
-  buffers that its short input paths need) and +0.16 ns hold, and its
-  detailed routing was stopped at the deadline. Both units have less setup
-  margin than the routed result may need. Moving the match table's clock
-  port to the east edge, beside the output flops, would give its outputs
-  about 1 ns of the clock latency back.
+* The event queue layout misses setup by 0.17 ns after its two attempts on
+  the macro rows (``make pnr PNR_TOP=dmp_event_queue``). The first routed
+  globally without overflow, but detailed routing left 20,582 violations
+  after its first pass and was stopped. The second, with a band density of
+  0.4 and a quarter of every layer kept for the detailed router, is routed
+  with 0 DRC and +0.055 ns hold, but has -0.17 ns setup at the slow corner
+  from ``sup_queue_valid`` into ``stage_record_q``. That path has half the
+  period under the unit budget and carries about 2 ns of hold buffers,
+  because the minimum input delay of 0.3 ns leaves out the clock latency of
+  the driving flop in supervision. A minimum input delay that includes the
+  far end's clock latency, or a register on the supervision records at the
+  queue, would remove them.
 * The state stage needs a core utilization of 20 percent and a placement
   density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
   six SRAM macros. At the default of 40 percent global routing stopped on

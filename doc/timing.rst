@@ -372,6 +372,13 @@ east edge (match table).
        0.00 ns setup after the repair that follows global routing (the
        ``table_rmw_token_s3`` outputs at the slow corner) and +0.20 ns hold.
        Detailed routing was still in pin access at the deadline
+   * - ``dmp_match_table``
+     - 4
+     - Met: 19,615 cells without fill, every net routed, 0 DRC, +0.59 ns
+       setup (the ``table_rmw_token_s3`` outputs at the slow corner) and
+       +0.20 ns hold. The clock port is on the east edge beside the output
+       flops. Detailed routing ended with 0 violations, and five antenna
+       repairs with the routing that follows each kept it at 0
    * - ``dmp_event_queue``
      - 1
      - +0.19 ns setup after clock tree synthesis, but global routing stopped
@@ -416,12 +423,12 @@ east edge (match table).
        have 20 percent of the period) and +0.19 ns hold
 
 The match table's ``table_rmw_token_s3`` outputs leave from flops and have
-2.25 ns of the period in the unit. Its clock port sits on the west edge with
-the scheduler token, and the clock reaches the output flops at the east edge
-after 1.5 ns, which leaves almost nothing for clock-to-output and the output
-buffer. Moving the clock port to the east edge would give these paths the
-short end of the tree. The input paths, which have 2.85 ns in hand, would
-then get the long end. That change is not made.
+2.25 ns of the period in the unit. With the clock port on the west edge, the
+tree reached the output flops at the east edge after 1.5 ns and left these
+paths 0.00 ns. The clock port now sits on the east edge
+(``syn/dmp_match_table_pins.tcl``), so the outputs take the short end of the
+tree, and the input paths, which have most of the period in hand, take the
+long end.
 
 The hold paths of the scheduler are an artefact of the unit budget. Its
 minimum input delay of 0.3 ns does not include the clock latency of the

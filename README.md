@@ -92,7 +92,7 @@ customer's figures.
 | Register block layout at 80 MHz | routed, no DRC, no negative slack | 5,552 cells, +0.15 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_regs` |
 | Verdict stage layout at 80 MHz | routed, no DRC, no negative slack | +1.84 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_verdict` |
 | Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | 7,552 cells, +1.01 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_slot_scheduler` |
-| Match table layout at 80 MHz | routed, no DRC, no negative slack | not finished: with the macro rows 19,404 cells, global routing without overflow, 0.00 ns setup and +0.20 ns hold after global routing, detailed routing not finished at the deadline. Earlier attempts stopped on congestion | `make pnr PNR_TOP=dmp_match_table` |
+| Match table layout at 80 MHz | routed, no DRC, no negative slack | 19,615 cells, +0.59 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_match_table` |
 | Event queue layout at 80 MHz | routed, no DRC, no negative slack | not met by 0.17 ns: 21,207 cells without fill, every net routed, 0 DRC, +0.055 ns hold, but -0.17 ns setup at the slow corner from `sup_queue_valid` through hold buffers into the staging records. Earlier attempts stopped on congestion or in detailed routing | `make pnr PNR_TOP=dmp_event_queue` |
 
 Layout figures are with extracted parasitics at both corners. `make synth`
@@ -104,9 +104,12 @@ period (`doc/timing.rst`, Unit boundaries).
 
 Release 1.0 is not marked. Its sign-off needs every unit routed with no DRC
 violation and no negative slack, and the whole design placed without negative
-setup slack. The slot scheduler, the match table and the event queue layouts
-and the placement of the whole design on the current RTL are not finished,
-as `doc/known_issues.rst` lists with the best figure of each.
+setup slack. Every unit but the event queue now meets that. The event queue is
+routed with no DRC violation but misses setup by 0.17 ns on a supervision
+input that the unit budget fills with hold buffers. The whole design has
+-1.45 ns on a tap input after global placement alone, and +0.01 ns once the
+flow's resizing and setup repair have run. `doc/known_issues.rst` lists both
+with their fixes.
 
 The state stage and supervision are laid out at 20 percent core utilization
 and a placement density of 0.45 (`PNR_UTILIZATION=20 PNR_DENSITY=0.45`) to
@@ -114,7 +117,8 @@ leave routing room around their macros. At the default of 40 percent, global
 routing of the state stage stopped on congestion. The match table and the
 event queue have their own floorplan, two rows of macros with every pin edge
 facing one logic band (`doc/timing.rst`, Macro rows of the match table and
-the event queue).
+the event queue). The slot scheduler and the event queue keep a quarter of
+every routing layer for the detailed router (`syn/dmp_fastroute.tcl`).
 
 ## HSR/PRP engine
 
