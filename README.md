@@ -164,7 +164,7 @@ table rules, ordering, registers and reset.
 | Own frames removed when their ring copies return within 100 us | all | 33,734 of 33,734 | `make test` (`hsr_corner/hsr_corner_duplicate_target`) |
 | Verdicts, table contents and counters against the reference model | equal | equal in every top and corner test, and 0 differences against tshark's HSR and PRP dissectors | `make test` (`hsr_top/*`, `hsr_corner/*`) |
 | Host table reads back to back for longer than one wrap of the age stamp, frames expiring | no first copy discarded, table and verdicts equal to the model | 44,912 reads and 45,615 sweeps over 1,087,323 cycles, `CntDuplicateB` 0, table words, verdicts and counters equal to the model | `make test` (`hsr_top_wrap/hsr_top_read_wrap`) |
-| RTL line and branch coverage, cover points | 90%, every cover point | 888 of 888 lines and 425 of 425 branches of `rtl/hsr/`, 62 of 62 cover points, no exclusion | `make coverage` |
+| RTL line and branch coverage, cover points | 90%, every cover point | 888 of 888 lines and 425 of 425 branches of `rtl/hsr/`, 309 of 309 cover points (247 watching the RTL in the bound checkers, 62 from the model), no exclusion | `make coverage` |
 | Mutants | 30, every one killed or at most 2 waived | all 30 rows in CI: 26 killed, 2 proved equivalent by eqy (`m040`, `m057`), 2 waived as equivalent without a proof (`m041`, `m055`). Three rows left with their lines (two dead lines removed, one moved to a new unit) and three were drawn in their place. `m065` was killed in a run of its row after its test changed | `make mutants MUTANT_PROOFS=1` (HSR/PRP units) |
 | Same-bucket forwarding and slot determinism | proved | forwarding proved by k-induction at depth 12 with 4 buckets, slot determinism by k-induction at depth 24 | `make formal` |
 | Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 7.7 and 4.0 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
@@ -229,7 +229,7 @@ ports, MAC contract, formats, correction rules, registers and reset.
 | Stamp latency L_R after tlast | 8 cycles or less, no variation, all 8 taps at line rate | 2 cycles, variation 0, 16,000 stamps | `make test` (`tc_top/tc_top_stamps`) |
 | Capture records against the model | equal in content and order, lost only by a full queue and then counted | 1,020 of 1,020 equal, 0 dropped. With the queue left full, 1,200 offered, 1,024 kept, 176 dropped and counted | `make test` (`tc_top/tc_top_capture`, `tc_top/tc_top_capture_full`) |
 | Fields against tshark's PTP dissector | equal | messageType, domainNumber, sequenceId and correctionField equal on every compared frame | `make test` (`tc_top/*`) |
-| RTL line and branch coverage, cover points | 90%, every cover point | 773 of 773 lines and 421 of 421 branches of `rtl/tc/`, 117 of 117 cover bins, no exclusion | `make coverage` |
+| RTL line and branch coverage, cover points | 90%, every cover point | 780 of 780 lines and 423 of 423 branches of `rtl/tc/`, 117 of 117 cover bins, no exclusion | `make coverage` |
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 1 proved equivalent by eqy (`m081`), 1 waived as equivalent without a proof (`m069`) | `make mutants` (transparent-clock units) |
 | Corrector octets, beats, context and bound, capture drain | proved, a bounded proof with its depth | beat count, framing, octets outside the windows and the first-beat context of the correction stage proved without a bound (k-induction at depth 4) with free gaps and stalls, at frames of up to 24 beats (32 for the context). The hold bound to depth 21 with free gaps and stalls and 40 with a busy stream. Capture drain in order and without loss to depth 12 | `make formal` |
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.58 ns worst setup slack (slow corner, on an input path), +6.56 ns between flops, 95,592 cells with 17,783 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros, on the RTL before the register fixes of `irq` and the capture pop, which added 6 flops and were not synthesized again | `make synth SYNTH_TOP=dmp_tc_top` |
