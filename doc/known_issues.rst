@@ -135,9 +135,9 @@ HSR/PRP engine
   two cycles of its release) is hit 3 times by ``hsr_corner_reset_bounce``,
   and ``hsr_scheduler_cg.all_pending_cp.five_pending`` (head descriptors of
   A and B and end descriptors of A, B and I waiting at once) is hit 83 times
-  by ``hsr_corner_five_pending``. These counts were read from coverage runs
-  of the two tests alone, and ``make coverage`` over the five lists has not
-  been run since they were added.
+  by ``hsr_corner_five_pending`` in runs of the two tests alone. ``make
+  coverage`` over the whole regression counts all 309 HSR/PRP cover points
+  as hit.
 * Four table cases are reached only by the table benches, which drive tokens
   into ``dmp_hsr_dup_table`` directly, and by no test at the ports: the reuse
   of an expired way whose entry was not seen on one LAN only
