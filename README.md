@@ -104,7 +104,8 @@ period (`doc/timing.rst`, Unit boundaries).
 
 Release 1.0 is not marked. Its sign-off needs every unit routed with no DRC
 violation and no negative slack, and the whole design placed without negative
-setup slack. Every unit but the event queue now meets that. The event queue is
+setup slack. Every unit layout in the table above but the event queue now
+meets that. The event queue is
 routed with no DRC violation but misses setup by 0.17 ns on a supervision
 input that the unit budget fills with hold buffers. The whole design has
 -1.45 ns on a tap input after global placement alone, and +0.01 ns once the
