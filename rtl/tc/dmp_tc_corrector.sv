@@ -43,71 +43,76 @@ module dmp_tc_corrector
   localparam int unsigned OCTET_W = 8;
 
   // Input handshake and the reset discard
-  logic                                  in_accept;
-  logic                                  in_synced_q;
-  logic                                  beat_keep;
-  logic                                  beat_frame;
-  logic                                  beat_start;
-  logic                                  drop_last;
+  logic                                     in_accept;
+  logic                                     in_synced_q;
+  logic                                     beat_keep;
+  logic                                     beat_frame;
+  logic                                     beat_start;
+  logic                                     drop_last;
 
   // Frame context latched at the first beat
-  dmp_tc_config_t                        frame_config_q;
-  dmp_tc_sideband_t                      frame_sideband_q;
-  logic             [     LATENCY_W-1:0] frame_tx_latency_q;
-  logic             [     LATENCY_W-1:0] frame_link_delay_q;
-  logic             [     LATENCY_W-1:0] link_delay;
-  logic                                  beat_enable;
-  logic                                  unused_context;
-  logic                                  beat_fcs;
-  logic                                  frame_user_q;
-  logic                                  beat_user;
+  dmp_tc_config_t                           frame_config_q;
+  dmp_tc_sideband_t                         frame_sideband_q;
+  logic                [     LATENCY_W-1:0] frame_tx_latency_q;
+  logic                [     LATENCY_W-1:0] frame_link_delay_q;
+  logic                [     LATENCY_W-1:0] link_delay;
+  logic                                     beat_enable;
+  logic                                     unused_context;
+  logic                                     beat_fcs;
+  logic                                     frame_user_q;
+  logic                                     beat_user;
 
   // Walk of the frame
-  logic                                  walker_corrector_at_domain;
-  logic                                  walker_corrector_at_cf;
-  logic             [               1:0] walker_corrector_cf_index;
-  logic                                  walker_corrector_at_cf_last;
-  logic                                  walker_corrector_at_fcs_room;
-  logic                                  walker_corrector_at_header_end;
-  logic                                  walker_corrector_ptp_q;
-  logic                                  walker_corrector_event_q;
-  logic             [MESSAGE_TYPE_W-1:0] walker_corrector_message_type_q;
-  logic             [      DOMAIN_W-1:0] walker_corrector_domain_q;
-  logic             [ SEQUENCE_ID_W-1:0] walker_corrector_sequence_id_q;
-  logic                                  walker_corrector_whole_q;
+  logic                                     walker_corrector_at_domain;
+  logic                                     walker_corrector_at_cf;
+  logic                [               1:0] walker_corrector_cf_index;
+  logic                                     walker_corrector_at_cf_last;
+  logic                                     walker_corrector_at_fcs_room;
+  logic                                     walker_corrector_at_header_end;
+  logic                                     walker_corrector_ptp_q;
+  logic                                     walker_corrector_event_q;
+  logic                [MESSAGE_TYPE_W-1:0] walker_corrector_message_type_q;
+  logic                [      DOMAIN_W-1:0] walker_corrector_domain_q;
+  logic                [ SEQUENCE_ID_W-1:0] walker_corrector_sequence_id_q;
+  logic                                     walker_corrector_whole_q;
 
   // Correction decision
-  logic                                  domain_ok;
-  logic                                  source_ok;
-  logic                                  candidate_q;
-  logic                                  decided_q;
-  logic                                  decide_here;
-  logic                                  decide_end;
-  logic                                  corrector_line_known_q;
-  logic                                  corrector_line_correct_q;
-  logic                                  beat_cf;
-  logic                                  word_valid;
-  logic                                  word_last;
+  logic                                     domain_ok;
+  logic                                     source_ok;
+  logic                                     candidate_q;
+  logic                                     decided_q;
+  logic                                     decide_here;
+  logic                                     decide_end;
+  logic                                     corrector_line_known_q;
+  logic                                     corrector_line_correct_q;
+  logic                                     beat_cf;
+  logic                                     word_valid;
+  logic                                     word_last;
 
   // Delay line, FCS check and correction
-  logic                                  check_line_valid;
-  logic                                  check_line_bad;
-  logic                                  correction_line_ready;
-  logic             [  CORRECTION_W-1:0] correction_line_value;
-  logic                                  correction_corrector_saturated;
-  logic             [   WIRE_TIME_W-1:0] correction_corrector_wire_time;
-  logic                                  line_corrector_ready;
-  logic                                  line_corrector_first_taken;
-  logic                                  line_corrector_last_taken;
-  logic                                  line_corrector_damaged;
+  logic                                     check_line_valid;
+  logic                                     check_line_bad;
+  logic                                     correction_line_ready;
+  logic                [  CORRECTION_W-1:0] correction_line_value;
+  logic                                     correction_corrector_saturated;
+  logic                [   WIRE_TIME_W-1:0] correction_corrector_wire_time;
+  logic                                     line_corrector_ready;
+  logic                                     line_corrector_first_taken;
+  logic                                     line_corrector_last_taken;
+  logic                                     line_corrector_damaged;
 
   // Transmit record
-  logic                                  record_wanted;
-  logic                                  record_pending_q;
-  logic             [MESSAGE_TYPE_W-1:0] record_message_type_q;
-  logic             [      DOMAIN_W-1:0] record_domain_q;
-  logic             [ SEQUENCE_ID_W-1:0] record_sequence_id_q;
-  logic             [    HOST_TAG_W-1:0] record_host_tag_q;
+  logic                                     record_wanted;
+  logic                                     event_corrected;
+  logic                                     event_unchanged;
+  logic                                     event_saturated;
+  logic                                     event_damaged;
+  dmp_tc_port_events_t                      frame_events;
+  logic                                     record_pending_q;
+  logic                [MESSAGE_TYPE_W-1:0] record_message_type_q;
+  logic                [      DOMAIN_W-1:0] record_domain_q;
+  logic                [ SEQUENCE_ID_W-1:0] record_sequence_id_q;
+  logic                [    HOST_TAG_W-1:0] record_host_tag_q;
 
   // Keep beats from the first start after reset. The handshake is taken from the ready
   // flop, which differs from in_tready only during reset, to keep rst_n off the data paths.
@@ -340,6 +345,22 @@ module dmp_tc_corrector
     end
   end
 
+  // Classify the frame as it leaves
+  assign event_corrected = line_corrector_last_taken && corrector_line_correct_q &&
+      !correction_corrector_saturated;
+  assign event_unchanged = line_corrector_last_taken && !corrector_line_correct_q;
+  assign event_saturated = line_corrector_last_taken && corrector_line_correct_q &&
+      correction_corrector_saturated;
+  assign event_damaged = line_corrector_last_taken && line_corrector_damaged;
+
+  assign frame_events = '{
+          corrected: event_corrected,
+          unchanged: event_unchanged,
+          saturated: event_saturated,
+          reset_drop: drop_last,
+          damaged: event_damaged
+      };
+
   // Offer the record and the counter events in the cycle after the tlast leaves
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,23 +368,7 @@ module dmp_tc_corrector
       corrector_regs_events <= '0;
     end else begin
       corrector_queue_valid <= line_corrector_last_taken && record_pending_q;
-      corrector_regs_events <= '{
-          corrected:
-          line_corrector_last_taken
-          &&
-          corrector_line_correct_q
-          && !
-          correction_corrector_saturated,
-          unchanged: line_corrector_last_taken && !corrector_line_correct_q,
-          saturated:
-          line_corrector_last_taken
-          &&
-          corrector_line_correct_q
-          &&
-          correction_corrector_saturated,
-          reset_drop: drop_last,
-          damaged: line_corrector_last_taken && line_corrector_damaged
-      };
+      corrector_regs_events <= frame_events;
     end
   end
 
