@@ -2,7 +2,7 @@ Durant-MAP interface specification
 ==================================
 
 Durant-MAP watches the receive side of eight 1 Gb/s switch ports and gives
-every frame exactly one verdict, L = 22 core cycles after the frame's last
+every frame exactly one verdict, L = 23 core cycles after the frame's last
 beat. GOOSE frames are parsed down to the goosePdu fields, matched against
 1,024 subscriptions, classified against each subscription's stNum and sqNum
 state and mapped to an action. A sweeper watches every subscription's
@@ -65,7 +65,7 @@ Ports
    * - ``verdict_valid[p]``
      - out
      - 8 x 1
-     - One-cycle pulse, exactly 22 cycles after the frame's tlast beat
+     - One-cycle pulse, exactly 23 cycles after the frame's tlast beat
    * - ``verdict_action[p]``
      - out
      - 8 x 2
@@ -131,9 +131,14 @@ Frame timing
 
 The cycle in which a tap presents its tlast beat is t0. The frame's timestamp
 T is the value of ``tod_ns`` in cycle t0. The verdict of the frame is valid in
-cycle t0 + 22, for every frame, every port and every load. Every frame that
+cycle t0 + 23, for every frame, every port and every load. Every frame that
 was accepted gets exactly one verdict, including non-GOOSE, errored and
 malformed frames.
+
+Every tap signal and ``tod_ns`` pass through one register at the input of
+the port's parser, and L includes it. The rules in this document refer to the
+cycle in which a signal is at the port, not to the cycle in which the parser
+sees it.
 
 A frame is accepted when its first beat arrives in a cycle in which ``ready``
 is high, and when its tlast comes at least 9 cycles after the tlast of the
@@ -157,7 +162,7 @@ after the first cycle in which ``ready`` is high (call it c_ready):
 slot(c) = (c - c_ready - 1) mod 9. Slot p (0 to 7) belongs to port p, and
 slot 8 to the host.
 
-* A frame of port p with tlast at t0 has S0 = the first cycle c >= t0 + 3
+* A frame of port p with tlast at t0 has S0 = the first cycle c >= t0 + 4
   with slot(c) = p.
 * A host command written in the APB access cycle a has S0 = the first cycle
   c >= a + 2 with slot(c) = 8.
@@ -992,3 +997,10 @@ A reset in mid-traffic discards every frame in flight (no verdict), every
 pending command and every queued record, and returns every register to its
 reset value. Config words keep their contents but are unreachable until
 entries are written again.
+
+The tap input registers are cleared while ``rst_n`` is low. A beat presented
+in the last cycle before ``rst_n`` falls is discarded, and so is every beat
+presented while ``rst_n`` is low and in the two cycles after it rises. None
+of them reaches the parser after reset. A frame that is still streaming when
+reset ends is ignored up to and including its tlast, because its first beat
+after reset arrives while ``ready`` is low.
