@@ -23,6 +23,15 @@ module dmp_frame_parser
   localparam logic [TAP_KEEP_W-1:0] KEEP_FULL = 2'b11;
   localparam logic [TAP_KEEP_W-1:0] KEEP_LAST_ONE = 2'b01;
 
+  // Tap input register
+  logic                           beat_tvalid_p0;
+  logic        [  TAP_DATA_W-1:0] beat_tdata_p0;
+  logic        [  TAP_KEEP_W-1:0] beat_tkeep_p0;
+  logic                           beat_tlast_p0;
+  logic                           beat_tuser_p0;
+  logic        [       TOD_W-1:0] beat_tod_ns_p0;
+  logic                           beat_ready_p0;
+
   // Frame framing and acceptance
   logic                           in_frame_q;
   logic                           frame_ready_q;
@@ -75,14 +84,38 @@ module dmp_frame_parser
   logic        [  TAL_PART_W-1:0] tal_low_q;
   logic                           tal_sum_update_q;
 
+  // Register the tap, ready and the tlast time of day
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_tvalid_p0 <= 1'b0;
+      beat_ready_p0  <= 1'b0;
+    end else begin
+      beat_tvalid_p0 <= tap_tvalid;
+      beat_ready_p0  <= init_parser_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tap_tvalid) begin
+      beat_tdata_p0 <= tap_tdata;
+      beat_tkeep_p0 <= tap_tkeep;
+      beat_tlast_p0 <= tap_tlast;
+      beat_tuser_p0 <= tap_tuser;
+    end
+    if (tap_tvalid && tap_tlast) begin
+      beat_tod_ns_p0 <= tod_ns;
+    end
+  end
+
   // Check the beat for MAC errors
-  assign keep_bad = tap_tkeep != KEEP_FULL && !(tap_tlast && tap_tkeep == KEEP_LAST_ONE);
-  assign frame_too_long = beat_index_q == '1 && tap_tkeep[1];
-  assign mac_error = mac_error_q || tap_tuser || keep_bad || frame_too_long;
+  assign keep_bad = beat_tkeep_p0 != KEEP_FULL
+      && !(beat_tlast_p0 && beat_tkeep_p0 == KEEP_LAST_ONE);
+  assign frame_too_long = beat_index_q == '1 && beat_tkeep_p0[1];
+  assign mac_error = mac_error_q || beat_tuser_p0 || keep_bad || frame_too_long;
 
   // Accept a frame by the ready level at its first beat
-  assign frame_ready = in_frame_q ? frame_ready_q : init_parser_ready;
-  assign frame_end = tap_tvalid && tap_tlast && frame_ready;
+  assign frame_ready = in_frame_q ? frame_ready_q : beat_ready_p0;
+  assign frame_end = beat_tvalid_p0 && beat_tlast_p0 && frame_ready;
   assign tap_spacing_ok = tap_gap_q == GAP_W'(TAP_MIN_SPACING);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,11 +124,11 @@ module dmp_frame_parser
       frame_ready_q <= 1'b0;
       mac_error_q   <= 1'b0;
       beat_index_q  <= '0;
-    end else if (tap_tvalid) begin
-      in_frame_q    <= !tap_tlast;
+    end else if (beat_tvalid_p0) begin
+      in_frame_q    <= !beat_tlast_p0;
       frame_ready_q <= frame_ready;
-      mac_error_q   <= !tap_tlast && mac_error;
-      beat_index_q  <= tap_tlast ? '0 : beat_index_q + 1'b1;
+      mac_error_q   <= !beat_tlast_p0 && mac_error;
+      beat_index_q  <= beat_tlast_p0 ? '0 : beat_index_q + 1'b1;
     end
   end
 
@@ -113,10 +146,10 @@ module dmp_frame_parser
   dmp_parser_walker u_walker (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .tap_tvalid                 (tap_tvalid),
-      .tap_tdata                  (tap_tdata),
-      .parser_walker_octet_b_valid(tap_tkeep[1]),
-      .tap_tlast                  (tap_tlast),
+      .tap_tvalid                 (beat_tvalid_p0),
+      .tap_tdata                  (beat_tdata_p0),
+      .parser_walker_octet_b_valid(beat_tkeep_p0[1]),
+      .tap_tlast                  (beat_tlast_p0),
       .walker_parser_dst_mac      (walker_parser_dst_mac),
       .walker_parser_vid          (walker_parser_vid),
       .walker_parser_appid        (walker_parser_appid),
@@ -169,7 +202,7 @@ module dmp_frame_parser
 
   always_ff @(posedge clk) begin
     if (frame_end && tap_spacing_ok) begin
-      end_timestamp_p1 <= tod_ns;
+      end_timestamp_p1 <= beat_tod_ns_p0;
       end_mac_error_p1 <= mac_error;
       end_error_p1     <= walker_parser_error_p0;
       end_reason_p1    <= walker_parser_reason_p0;
@@ -224,7 +257,7 @@ module dmp_frame_parser
     end
   end
 
-  // Descriptor and pulses, two cycles after tlast
+  // Descriptor and pulses, three cycles after tlast at the tap
   always_ff @(posedge clk) begin
     if (end_valid_p1) begin
       parser_sched_desc_p2 <= end_desc_p1;

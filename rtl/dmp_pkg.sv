@@ -21,9 +21,9 @@ package dmp_pkg;
   localparam int unsigned SLOT_W = 4;
   localparam int unsigned HOST_SLOT = 8;
   localparam int unsigned TAP_MIN_SPACING = 9;
-  localparam int unsigned PARSE_CYCLES = 2;
+  localparam int unsigned PARSE_CYCLES = 3;
   localparam int unsigned SCHEDULE_CYCLES = 1;
-  localparam int unsigned VERDICT_LATENCY = 22;
+  localparam int unsigned VERDICT_LATENCY = 23;
   localparam int unsigned INIT_CYCLES = 1024;
 
   // Tap and time widths

@@ -19,7 +19,7 @@ module dmp_verdict
     output logic              [  NUM_PORTS-1:0][ COUNT_W-1:0] verdict_regs_port_count
 );
 
-  // A result leaves S9 in cycle t0 + 12 + w and waits 8 - w cycles here
+  // A result leaves S9 in cycle t0 + 13 + w and waits 8 - w cycles here
   localparam int unsigned SHARED_STAGES = 10;
   localparam int unsigned EQUALIZE_BASE = VERDICT_LATENCY - PARSE_CYCLES - SCHEDULE_CYCLES
       - SHARED_STAGES - 1;

@@ -21,7 +21,8 @@ set_clock_uncertainty -setup 0.25 [get_clocks core_clk]
 # clock-to-output covers. tod_ns is driven by the counter of the switch's 1588
 # clock in the same clock domain, so its real delay is well under this budget.
 # It is held to the common budget all the same, so the arithmetic on it needs
-# no port register and no one-cycle compensation.
+# no port register and no one-cycle compensation. The parser still registers
+# it beside the taps, to keep a frame's timestamp in step with its tlast beat.
 set switch_ports {
   tod_ns tap_tvalid tap_tdata tap_tkeep tap_tlast tap_tuser
   verdict_valid verdict_action verdict_reason verdict_hit verdict_sub_id verdict_timestamp

@@ -11,6 +11,7 @@ module dmp_frame_parser_checker
     input logic      [TOD_W-1:0] tod_ns,
     input logic                  tap_tvalid,
     input logic                  tap_tlast,
+    input logic                  beat_tvalid_p0,
     input logic                  parser_sched_valid_p2,
     input dmp_desc_t             parser_sched_desc_p2,
     input logic                  parser_regs_overrun,
@@ -25,6 +26,9 @@ module dmp_frame_parser_checker
   logic                         expect_in_frame_q;
   logic                         expect_ready_q;
   logic      [       GAP_W-1:0] expect_gap_q;
+  logic                         expect_in_frame_p0_q;
+  logic                         expect_ready_p0_q;
+  logic      [       GAP_W-1:0] expect_gap_p0_q;
   logic                         expect_frame_ready;
   logic                         expect_tlast;
   logic                         expect_spacing_ok;
@@ -32,7 +36,7 @@ module dmp_frame_parser_checker
   logic                         expect_reject;
   logic      [PARSE_CYCLES-1:0] expect_accept_q;
   logic      [PARSE_CYCLES-1:0] expect_reject_q;
-  logic      [       TOD_W-1:0] expect_timestamp_q [PARSE_CYCLES];
+  logic      [       TOD_W-1:0] expect_timestamp_q   [PARSE_CYCLES];
   logic      [       GAP_W-1:0] desc_age_q;
   dmp_desc_t                    desc_last_q;
   logic                         desc_held;
@@ -70,6 +74,19 @@ module dmp_frame_parser_checker
     end
   end
 
+  // Delay the reference framing by the input register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_in_frame_p0_q <= 1'b0;
+      expect_ready_p0_q    <= 1'b0;
+      expect_gap_p0_q      <= GAP_W'(TAP_MIN_SPACING);
+    end else begin
+      expect_in_frame_p0_q <= expect_in_frame_q;
+      expect_ready_p0_q    <= expect_ready_q;
+      expect_gap_p0_q      <= expect_gap_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     expect_timestamp_q[0] <= tod_ns;
     for (int stage = 1; stage < PARSE_CYCLES; stage++) begin
@@ -98,9 +115,10 @@ module dmp_frame_parser_checker
   assign desc_spaced = !parser_sched_valid_p2 || desc_age_q == GAP_W'(TAP_MIN_SPACING);
 
   // Internal framing state against the reference
-  assign framing_matches = in_frame_q == expect_in_frame_q
-      && (!in_frame_q || frame_ready_q == expect_ready_q) && tap_gap_q == expect_gap_q
-      && end_valid_p1 == expect_accept_q[0] && end_overrun_p1 == expect_reject_q[0];
+  assign framing_matches = in_frame_q == expect_in_frame_p0_q
+      && (!in_frame_q || frame_ready_q == expect_ready_p0_q) && tap_gap_q == expect_gap_p0_q
+      && end_valid_p1 == expect_accept_q[PARSE_CYCLES-2]
+      && end_overrun_p1 == expect_reject_q[PARSE_CYCLES-2];
 
   // Descriptor content rules
   assign desc_fields_clear = parser_sched_desc_p2.key == '0 && parser_sched_desc_p2.hash0 == '0
@@ -161,16 +179,15 @@ module dmp_frame_parser_checker
     end
   end
 
-  // Tie the descriptor age to the tap gap, two cycles behind it, for the induction
+  // Tie the descriptor age to the tap gap, PARSE_CYCLES behind it, for the induction
   always_comb begin
     if (rst_n) begin
       assert (desc_age_q <= GAP_W'(TAP_MIN_SPACING));
-      assert (expect_accept_q[0] == (expect_gap_q == GAP_W'(1)));
-      assert (expect_accept_q[1] == (expect_gap_q == GAP_W'(2)));
-      if (expect_gap_q == GAP_W'(1)) begin
-        assert (desc_age_q >= GAP_W'(TAP_MIN_SPACING - 1));
-      end else if (expect_gap_q == GAP_W'(2)) begin
-        assert (desc_age_q == GAP_W'(TAP_MIN_SPACING));
+      for (int stage = 0; stage < PARSE_CYCLES; stage++) begin
+        assert (expect_accept_q[stage] == (expect_gap_q == GAP_W'(stage + 1)));
+      end
+      if (expect_gap_q <= GAP_W'(PARSE_CYCLES)) begin
+        assert (desc_age_q >= GAP_W'(TAP_MIN_SPACING - PARSE_CYCLES) + expect_gap_q);
       end else if (expect_gap_q < GAP_W'(TAP_MIN_SPACING)) begin
         assert (desc_age_q == expect_gap_q - GAP_W'(PARSE_CYCLES));
       end else begin
@@ -181,17 +198,29 @@ module dmp_frame_parser_checker
 
 `else
 
-  // One descriptor for every accepted tlast, exactly two cycles later
+  // One descriptor for every accepted tlast, exactly PARSE_CYCLES later
   descriptor_per_accepted_tlast :
   assert property (@(posedge clk) disable iff (!rst_n)
       parser_sched_valid_p2 == expect_accept_q[PARSE_CYCLES-1]);
 
   descriptor_follows_tlast :
-  assert property (@(posedge clk) disable iff (!rst_n) expect_accept |-> ##2 parser_sched_valid_p2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_accept |-> ##PARSE_CYCLES parser_sched_valid_p2);
 
   descriptor_needs_tlast :
   assert property (@(posedge clk) disable iff (!rst_n) parser_sched_valid_p2 |-> $past(
-      tap_tvalid && tap_tlast && expect_spacing_ok, 2
+      tap_tvalid && tap_tlast && expect_spacing_ok, PARSE_CYCLES
+  ));
+
+  // Clear the input register in reset, so a beat held there never reaches the walker
+  input_cleared_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !beat_tvalid_p0);
+
+  input_follows_tap :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> beat_tvalid_p0 == $past(
+      tap_tvalid
   ));
 
   // Framing and tap spacing agree with the reference
@@ -204,7 +233,8 @@ module dmp_frame_parser_checker
       parser_regs_overrun == expect_reject_q[PARSE_CYCLES-1]);
 
   overrun_follows_tlast :
-  assert property (@(posedge clk) disable iff (!rst_n) expect_reject |-> ##2 parser_regs_overrun);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_reject |-> ##PARSE_CYCLES parser_regs_overrun);
 
   overrun_without_descriptor :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,7 +249,7 @@ module dmp_frame_parser_checker
   timestamp_of_tlast :
   assert property (@(posedge clk) disable iff (!rst_n)
       parser_sched_valid_p2 |-> parser_sched_desc_p2.timestamp == $past(
-      tod_ns, 2
+      tod_ns, PARSE_CYCLES
   ));
 
   reason_consistent :
@@ -251,6 +281,7 @@ bind dmp_frame_parser dmp_frame_parser_checker u_checker (
     .tod_ns               (tod_ns),
     .tap_tvalid           (tap_tvalid),
     .tap_tlast            (tap_tlast),
+    .beat_tvalid_p0       (beat_tvalid_p0),
     .parser_sched_valid_p2(parser_sched_valid_p2),
     .parser_sched_desc_p2 (parser_sched_desc_p2),
     .parser_regs_overrun  (parser_regs_overrun),

@@ -7,7 +7,7 @@ module parser_tb;
   import parser_gen_pkg::*;
 
   localparam int TAP_SPACING = 9;
-  localparam int DESC_DELAY = 2;
+  localparam int DESC_DELAY = 3;
   localparam longint MAX_EDGES = 20_000_000;
 
   logic                  clk;
@@ -69,6 +69,7 @@ module parser_tb;
   int              ignored_frames;
   int              exact_spacing;
   int              resets;
+  int              held_tlast_resets;
   int              defect_count       [DEFECT_COUNT];
 
   // Driver knobs
@@ -417,7 +418,13 @@ module parser_tb;
           while (resets == resets_before || !init_parser_ready) drive_frame(mixed_frame(70));
         end
         begin
-          repeat ($urandom_range(0, frame.beats() + 4)) @(posedge clk);
+          // Every fourth reset falls with a tlast beat held in the input register
+          if (round % 4 == 0) begin
+            do @(posedge clk); while (!(tap_tvalid && tap_tlast));
+            held_tlast_resets++;
+          end else begin
+            repeat ($urandom_range(0, frame.beats() + 4)) @(posedge clk);
+          end
           apply_reset($urandom_range(1, 5));
           repeat ($urandom_range(0, 40)) @(negedge clk);
           init_parser_ready = 1'b1;
@@ -588,7 +595,8 @@ module parser_tb;
     ok = 1;
     $display("%s: %0d frames sent, %0d descriptors, %0d overruns, %0d at exactly %0d cycles",
              test_name, frames_sent, descriptors, overruns, exact_spacing, TAP_SPACING);
-    $display("%s: %0d frames ignored before ready, %0d resets", test_name, ignored_frames, resets);
+    $display("%s: %0d frames ignored before ready, %0d resets, %0d with a tlast beat held",
+             test_name, ignored_frames, resets, held_tlast_resets);
     foreach (reason_count[reason]) begin
       if (reason_count[reason] != 0) begin
         $display("%s:   %-18s %0d", test_name, reason_name(reason), reason_count[reason]);
@@ -609,7 +617,7 @@ module parser_tb;
       end
       "parser_truncation": ok = reason_count[REASON_TRUNCATED] > 500;
       "parser_tap_rule": ok = overruns > 300 && exact_spacing > 300;
-      "parser_reset": ok = resets > 100 && ignored_frames > 50;
+      "parser_reset": ok = resets > 100 && ignored_frames > 50 && held_tlast_resets >= 30;
       "parser_directed": ok = descriptors > 50;
       "parser_all": begin
         ok = overruns > 50 && resets > 25;
