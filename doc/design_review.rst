@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who had only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
 against the requirements added two cases (rows 10 and 11), the queue design
-added row 12 and the unit layouts added row 13. Every fix below is part of
+added row 12, the unit layouts added row 13 and the placement of the whole
+design added row 14. Every fix below is part of
 the specification in :doc:`interface`.
 
 The last column names the test or run that covers the case. A name in the
@@ -126,3 +127,19 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - ``corner/corner_sweep_window``, the ``rmw`` bench, the forwarding proof
        of ``make formal``, the pipeline model of ``make model`` and
        ``make pnr`` of both units
+   * - 14
+     - The tap inputs missed the clock. ``tap_tdata`` reached the walker
+       state through about twenty gate levels, and the whole design missed
+       setup by 1.45 ns on it after global placement. Registering the taps
+       brings a new failing case of its own: a beat held in the input
+       register when reset asserts could reach the walker after reset as
+       part of a frame that no longer exists.
+     - High
+     - Every tap signal and ``tod_ns`` pass through one flop stage at the
+       parser's input, and L grows from 22 to 23 cycles. The registered
+       valid bit is reset, so a beat presented in the last cycle before
+       ``rst_n`` falls is discarded.
+     - ``parser/parser_reset``, whose every fourth reset asserts while a
+       tlast beat is in the input register, the input register assertions
+       of the parser checker, ``top/top_reset_mid_traffic`` and
+       ``make pnr PNR_TOP=dmp_frame_parser``

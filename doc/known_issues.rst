@@ -27,8 +27,10 @@ Targets and sign-off steps
   the gate sizes of synthesis. Carried on through the flow's resizing,
   detailed placement and setup repair (``PNR_STAGE=place_repair_timing``),
   the same path has +0.01 ns and nothing is negative. Every one of the 73
-  unit pairs meets setup at both stages. Registering the taps in the parser
-  would give these paths margin and add one cycle to L.
+  unit pairs meets setup at both stages. These figures are from the RTL with
+  L = 22. The parsers now register their taps and ``tod_ns`` (L = 23), which
+  ends these paths at the input register, but the whole design has not been
+  placed again since.
 * The event queue layout misses setup by 0.17 ns after its two attempts on
   the macro rows (``make pnr PNR_TOP=dmp_event_queue``). The first routed
   globally without overflow, but detailed routing left 20,582 violations

@@ -116,16 +116,19 @@ Earlier the token was a multiplexer from the parser descriptors and the host
 command straight to the match table, which met the budgets only because both
 ends of the parser boundary were flops.
 
+Each parser registers its tap and ``tod_ns`` at its input, so the tap ports
+drive flops only and the BER walker starts from a register. The register
+adds one cycle to the verdict latency, which is now 23 cycles, and the
+parser keeps ``tod_ns`` of the tlast cycle as T.
+
 ``tod_ns`` is driven by the counter of the switch's IEEE 1588 clock in the
 same clock domain, so its real input delay is well below 3.75 ns. It is
-nevertheless held to the common budget. It meets it in ``make synth``, but
-not after placement (see below), and the RTL does not register it at the
-port. For T and the record timestamps a registered copy
-would only be captured a cycle later. The sweeper compare and the head age of
-the QUEUE_AGE source, however, use ``tod_ns`` of the current cycle in logic.
-A registered copy would move their decisions a cycle later and break cycle
-relations that the specification fixes, such as a frame at S5 seeing a
-sweeper ALARM of the same cycle.
+nevertheless held to the common budget. Outside the parsers the RTL does
+not register it at the port. The sweeper compare and the head age of the
+QUEUE_AGE source use ``tod_ns`` of the current cycle in logic, and so do the
+record timestamps. A registered copy would move their decisions a cycle
+later and break cycle relations that the specification fixes, such as a
+frame at S5 seeing a sweeper ALARM of the same cycle.
 
 Running
 -------
@@ -642,8 +645,10 @@ path runs from ``tap_tdata`` of port 6 through about twenty levels of the
 BER walker to ``walker_parser_simulation``, and at synthesis sizes two of its
 gates drive their loads with 1 to 2 ns slews. The resizing and setup repair
 that follow in the flow bring it to +0.01 ns, which leaves no margin. The
-same paths meet timing in the parser's own layout. Registering the taps in
-the parser would remove them from the switch budget and add one cycle to L.
+same paths meet timing in the parser's own layout. The parsers now register
+their taps (L = 23), which ends these paths at the input register. The whole
+design has not been placed again since that change, so the figures above
+are still those of the RTL with L = 22.
 Synthesis drops the instance path of the ``reason_q`` flops in each parser's
 walker, so the report lists them under ``(top)``, and those pairs are paths
 inside one parser.
@@ -687,6 +692,11 @@ Fixes
        leave the scheduler from one register, and the waiting descriptors
        are read from the parsers instead of a 2,512-flop copy. L grows from
        21 to 22 cycles.
+   * - ``rtl/dmp_frame_parser.sv``
+     - Every tap signal, ``tod_ns`` and the ready level are registered at the
+       parser's input, so no tap port drives logic and the BER walker starts
+       from a flop. The registered valid bit is reset. L grows from 22 to 23
+       cycles.
 
 ``make synth`` meets setup, and the whole design meets setup after placement
 and the flow's repair (see Whole design after placement).

@@ -3,9 +3,9 @@ Frame parser
 
 ``dmp_frame_parser`` turns the beats of one tap into one frame descriptor.
 The block has eight instances, one per port. The parser never stalls the
-tap. It walks every frame two octets per cycle as the beats arrive, so the
-descriptor is ready two cycles after the tlast beat whatever the frame
-length.
+tap. It registers every beat at its input and walks every frame two octets
+per cycle as the beats arrive, so the descriptor is ready three cycles after
+the tlast beat whatever the frame length.
 
 .. list-table::
    :header-rows: 1
@@ -24,6 +24,19 @@ length.
    * - ``dv/unit/parser/``
      - Unit testbench with its own reference parser and frame generator
 
+Input register
+--------------
+
+Every tap signal, ``tod_ns`` and ``init_parser_ready`` pass through one flop
+stage at the parser's input, so a tap port drives nothing but flops. The
+registered valid and ready bits are reset. The data, keep, last and user
+bits load only on a valid beat, and ``tod_ns`` only on a valid tlast beat,
+where it holds the frame's T until the final checks take it. The rest of the
+parser sees each beat one cycle after the tap presented it, and the signals
+of that cycle carry the suffix ``_p0``. Ready is registered beside the beat,
+so a frame is still accepted by the ready level of the cycle in which its
+first beat was at the tap.
+
 Framing and acceptance
 ----------------------
 
@@ -35,7 +48,7 @@ descriptor nor an overrun and does not count for the tap rule.
 
 The tap rule uses a counter of the cycles since the last accepted tlast,
 which saturates at 9 and resets to 9. A tlast that finds the counter below 9
-gives a one-cycle ``parser_regs_overrun`` pulse in cycle t0 + 2 and no
+gives a one-cycle ``parser_regs_overrun`` pulse in cycle t0 + 3 and no
 descriptor.
 
 MAC errors are collected over the frame: ``tap_tuser`` on any beat, a
@@ -45,7 +58,10 @@ that holds octets 65,534 and 65,535 without being a one-octet last beat,
 which makes the frame longer than 65,535 octets.
 
 Reset clears every control flop, so a frame in flight gives no descriptor.
-After reset the parser takes the next beat as the first beat of a frame.
+The registered valid bit is among them, so a beat that sits in the input
+register when reset asserts is dropped and never reaches the walker, even
+when it is a tlast beat. After reset the parser takes the next beat as the
+first beat of a frame.
 Ready stays low for the initialization pass, so the tail of a frame that was
 in flight at reset starts while ready is low and is ignored up to its tlast.
 Only a tap that paused inside a frame for the whole pass (about 1,026
@@ -117,21 +133,25 @@ Final checks and descriptor
    * - Cycle
      - Work
    * - t0
-     - The walker steps over the tlast beat. The first error, whether the
-       walk ended complete, the armed deferred checks, the MAC error and
-       ``tod_ns`` are registered
+     - The tap presents the tlast beat, and the input register takes it with
+       ``tod_ns``
    * - t0 + 1
+     - The walker steps over the tlast beat. The first error, whether the
+       walk ended complete, the armed deferred checks, the MAC error and the
+       registered ``tod_ns`` are registered
+   * - t0 + 2
      - The deferred checks are resolved and the reason is chosen: MAC
        error, then the deferred BAD_LENGTH, then the first error, then
        TRUNCATED for an incomplete walk. The hashes are computed from the key
        registers and the descriptor register is loaded
-   * - t0 + 2
+   * - t0 + 3
      - ``parser_sched_valid_p2`` or ``parser_regs_overrun`` is high for one
        cycle
 
-The next frame can start in cycle t0 + 1. Its first beat only changes the
-walker registers at the end of that cycle, so the final checks still see
-the finished frame.
+The stage suffixes count from the walker's cycle, so ``_p2`` outputs are
+valid in t0 + 3. The next frame can start at the tap in cycle t0 + 1. Its
+first beat only changes the walker registers at the end of cycle t0 + 2, so
+the final checks still see the finished frame.
 
 TAL is scaled in two registered steps, 15 x 2^16 + 265 x 2^6 = 1,000,000,
 as shifts and adds. A frame that parses has at least 17 octets after TAL,
@@ -206,9 +226,14 @@ The walker loop runs from the state register through the decode of octet
 A, the role of octet B, the decode of octet B and the next-state multiplexer.
 It contains no adder and no wide comparison. Generic synthesis with Yosys
 gives 31 gate levels on it. The distance updates contain one 17-bit
-decrement after a two-way multiplexer. The descriptor path in t0 + 1
+decrement after a two-way multiplexer. The descriptor path in t0 + 2
 contains one 17-bit comparison, the reason priority, the field masking and
 the two XOR trees of the hashes.
+
+The walker loop starts at the input register, not at the tap ports. Before
+the register, a tap input reached the walker state through about twenty
+gate levels with only 70 percent of the period left by the switch's input
+budget, and the whole design missed setup on it after global placement.
 
 Verification
 ------------
@@ -217,7 +242,7 @@ The unit testbench (bench ``parser``) drives the tap from a frame generator
 and predicts every descriptor with a reference parser written octet by
 octet from the specification. The reference computes the hashes with its
 own bit-serial CRC and checks it against the examples of the specification.
-The scoreboard expects a descriptor or an overrun in exactly cycle t0 + 2
+The scoreboard expects a descriptor or an overrun in exactly cycle t0 + 3
 and nothing in any other cycle. Idle cycles carry random noise on every tap
 signal.
 
@@ -241,8 +266,9 @@ signal.
        after the last accepted tlast, at least 300 overruns and 300 frames
        at exactly 9 cycles
    * - ``parser_reset``
-     - 120 resets at random points of a frame, followed by traffic while
-       ready is low
+     - 120 resets, followed by traffic while ready is low. Every fourth
+       reset asserts in the cycle after a tlast beat, while that beat is in
+       the input register, and the others at random points of a frame
    * - ``parser_directed``
      - The hash examples, TAL and counters at 0 and 0xFFFFFFFF, Length 0 to
        12, frames of 1 to 30 octets, and frames of 65,534, 65,535 and 65,536
@@ -253,14 +279,18 @@ signal.
 
 You run them with ``python3 dv/run_tests.py --bench parser``. Every test
 starts traffic while ready is low, so its first frames are
-ignored. The tests pass with 100% line and branch coverage of the parser
-RTL.
+ignored. At the last ``make coverage``, which ran before the input register
+was added, the tests gave 100% line and branch coverage of the parser RTL.
 
-The checker follows the framing and the tap rule on its own and asserts one
-descriptor for every accepted tlast exactly two cycles later, an overrun
+The checker follows the framing and the tap rule on its own from the tap
+ports and asserts one descriptor for every accepted tlast exactly three
+cycles later, an overrun
 only for a tlast that breaks the tap rule, nothing before ready, the
 timestamp of the tlast cycle, a reason that agrees with ``goose_ok``, zero
-fields unless the frame parsed, and hashes that match the key.
+fields unless the frame parsed, and hashes that match the key. It also
+asserts that the registered valid bit is low in every cycle with reset
+asserted and follows ``tap_tvalid`` by one cycle otherwise, and it compares
+the parser's framing state with its own, delayed by the input register.
 
 The checker also asserts the hold that the slot scheduler relies on:
 ``parser_sched_desc_p2`` changes only in a cycle in which
@@ -274,4 +304,6 @@ environment of a reset in the first cycle and a ready that rises once,
 SymbiYosys proves the timing properties and the hold without a bound by
 k-induction of depth 6, with the three content assertions left out, and
 finds no failure of the content properties to a depth of 24. These runs are
-not part of ``make formal``.
+not part of ``make formal`` and were made before the input register was
+added. The invariants now follow the three-cycle descriptor, but the runs
+have not been repeated.

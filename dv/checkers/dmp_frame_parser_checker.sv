@@ -212,9 +212,17 @@ module dmp_frame_parser_checker
       tap_tvalid && tap_tlast && expect_spacing_ok, PARSE_CYCLES
   ));
 
+  // Track reset at the previous edge. Reset can be low from time zero without an edge on rst_n,
+  // so the flops are only known to be clear from the edge after the first one in reset.
+  logic reset_taken_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_taken_q <= !rst_n;
+  end
+
   // Clear the input register in reset, so a beat held there never reaches the walker
   input_cleared_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !beat_tvalid_p0);
+  assert property (@(posedge clk) reset_taken_q |-> !beat_tvalid_p0);
 
   input_follows_tap :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

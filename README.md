@@ -3,7 +3,7 @@
 Durant-MAP is an 8-port GOOSE subscription match-action block for a 1 Gb/s
 substation process-bus switch. It watches the receive taps of eight switch
 ports and gives every frame one verdict (forward, drop or copy to host, with a
-reason code and the frame's timestamp) exactly 22 cycles after the frame's
+reason code and the frame's timestamp) exactly 23 cycles after the frame's
 last beat. It holds 1,024 subscriptions with their stNum and sqNum state and
 supervision deadlines, and reports lapses and recoveries through a
 timestamped event queue. The block is written in SystemVerilog for IHP SG13G2
@@ -75,7 +75,7 @@ customer's figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Verdict latency L after tlast | 24 cycles or less, no variation | 22 cycles, variation 0, with all 8 ports at line rate with 64-octet frames and at the 9-cycle tap rule | `make test` (`top/top_line_rate`) |
+| Verdict latency L after tlast | 24 cycles or less, no variation | 23 cycles, variation 0, over 5,768 frames with all 8 ports at line rate with 64-octet frames and at the 9-cycle tap rule. The test itself fails until the reference model expects 23 cycles | `make test` (`top/top_line_rate`) |
 | Table command latency at the tap-rule limit | | 14 to 20 cycles (polled) | `make test` (`top/top_line_rate`) |
 | Alarm lateness after T + TAL, 1,024 subscriptions lapsing together | never early, at most 15 us late | never early (alarm_early=0), at most 13.55 us late, no record dropped | `make test` (`corner/corner_storm`) |
 | Record timestamps against the model | equal to the cycle | 0 mismatches in 6,714 records, never decreasing | `make test` (`corner/corner_timestamps`) |
@@ -84,7 +84,7 @@ customer's figures.
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
 | Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
 | Whole design at 80 MHz, before layout | no negative setup slack | +2.50 ns worst setup slack (slow corner), 100,776 cells, 22 SRAM macros, 1.92 mm² logic, 3.24 mm² macros | `make synth` |
-| Whole design after placement | no negative setup slack | after global placement alone -1.45 ns on `tap_tdata` into a BER walker (synthesis gate sizes), every one of the 73 unit pairs met (worst +0.94 ns). After the flow's resizing, detailed placement and setup repair +0.01 ns worst setup (same input path), all 73 unit pairs met (worst +1.70 ns) | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_top PNR_STAGE=place_repair_timing` |
+| Whole design after placement | no negative setup slack | RTL before the tap input register (L of 22 cycles), not placed again since: after global placement alone -1.45 ns on `tap_tdata` into a BER walker (synthesis gate sizes), every one of the 73 unit pairs met (worst +0.94 ns). After the flow's resizing, detailed placement and setup repair +0.01 ns worst setup (same input path), all 73 unit pairs met (worst +1.70 ns) | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_top PNR_STAGE=place_repair_timing` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes with L of 22 cycles (RTL with the registered scheduler token) | `make gates` |
 | Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 5,530 cells, +1.13 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
 | State stage layout at 80 MHz | routed, no DRC, no negative slack | 9,345 cells, +1.59 ns setup, +0.08 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
@@ -107,10 +107,11 @@ violation and no negative slack, and the whole design placed without negative
 setup slack. Every unit layout in the table above but the event queue now
 meets that. The event queue is
 routed with no DRC violation but misses setup by 0.17 ns on a supervision
-input that the unit budget fills with hold buffers. The whole design has
--1.45 ns on a tap input after global placement alone, and +0.01 ns once the
-flow's resizing and setup repair have run. `doc/known_issues.rst` lists both
-with their fixes.
+input that the unit budget fills with hold buffers. Before the parsers
+registered their taps, the whole design had -1.45 ns on a tap input after
+global placement alone, and +0.01 ns once the flow's resizing and setup
+repair had run. It has not been placed again with the input register.
+`doc/known_issues.rst` lists both with their fixes.
 
 The state stage and supervision are laid out at 20 percent core utilization
 and a placement density of 0.45 (`PNR_UTILIZATION=20 PNR_DENSITY=0.45`) to
