@@ -507,18 +507,47 @@ Event queue
 The queue holds 2,048 records. You read the oldest record through
 ``QUEUE_HEAD_INFO``, ``QUEUE_HEAD_TS_LO`` and ``QUEUE_HEAD_TS_HI``, which stay
 stable until you write ``QUEUE_POP``. ``QUEUE_HEAD_INFO.VALID`` is 1 exactly
-when ``QUEUE_LEVEL`` is not zero. A record is counted in ``QUEUE_LEVEL`` and
-can be read at the head at most 5 cycles after the cycle in which it was
-raised. A pop removes the record that the head shows. A pop while
-``QUEUE_LEVEL`` is 0 is ignored, even when a record raised in the last 5
-cycles has not yet reached the head.
+when ``QUEUE_LEVEL`` is not zero.
 
-A record that arrives while the queue holds 2,048 records is dropped. It
-increments ``QUEUE_DROP_COUNT`` and sets ``INT_STATUS.QUEUE_OVERFLOW``. The
-records kept are always a prefix of the raised sequence with the dropped ones
-removed, in order. Because records are still in flight for a few cycles, a
-record raised while the queue is within 10 records of full can be kept or
-dropped, but the drop count always equals the number of records missing. The
+A record reaches the queue a fixed number of cycles after the cycle r in
+which it was raised (see `Records`_). The table gives the cycle in which a
+read sees each effect, a read returning the values of its setup cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Effect of a record raised in cycle r
+   * - r + 4
+     - The record is kept or dropped. Nothing of it is visible yet
+   * - r + 5
+     - A dropped record is counted in ``QUEUE_DROP_COUNT``
+   * - r + 6
+     - A kept record is counted in ``QUEUE_LEVEL`` and in the
+       ``INT_STATUS.QUEUE_LEVEL`` source, and it is shown at the head once
+       every older record has been popped. A drop has set
+       ``INT_STATUS.QUEUE_OVERFLOW``
+
+``irq`` follows ``INT_STATUS`` by one cycle (see `Interrupt`_). A kept record
+that turns the level source on, or a drop, therefore raises an enabled
+``irq`` in cycle r + 7.
+
+A pop acts in its access cycle p. It removes the record that the head shows
+in cycle p when ``QUEUE_LEVEL`` is not zero in cycle p, and it is ignored
+otherwise, even when a record raised in cycles p - 5 to p has not yet reached
+the head. A record raised in cycle r can therefore be popped by a pop whose
+access cycle is r + 6 or later.
+
+A record is dropped when the queue is full in cycle r + 4, that is, when the
+kept records raised before it (those of cycle r that come earlier in the
+order of `Records`_ included), less the pops whose access cycle is r + 3 or
+earlier, number 2,048. A pop in access cycle r + 4 or later does not make
+room for it. A dropped record increments ``QUEUE_DROP_COUNT`` and sets
+``INT_STATUS.QUEUE_OVERFLOW``. A counter clear whose access cycle is r + 4
+wins over the drop, so the count reads 0 afterwards. The records kept are
+always a prefix of the raised sequence with the dropped ones removed, in
+order, and the drop count always equals the number of records missing. The
 alarm flags stay correct, so you can resync with state reads.
 
 Table commands
@@ -611,6 +640,10 @@ These rules settle every case where two requests meet on one resource.
      - As in `Sweeper`_ and `Refresh at S5`_
    * - Records raised in one cycle
      - Sweeper ALARM, frame ALARM, frame CLEAR
+   * - A record raised in cycle r and a ``QUEUE_POP``
+     - The pop can remove the record from access cycle r + 6, and makes room
+       for it in a full queue only up to access cycle r + 3 (see
+       `Event queue`_)
    * - A write to ``CMD`` or a ``CMD_*`` register while busy or before
        ``ready``
      - ``pslverr``, and nothing changes
