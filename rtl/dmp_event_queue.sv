@@ -41,6 +41,10 @@ module dmp_event_queue
     $error("QUEUE_RECORDS must be a power of two of at least 8");
   end
 
+  // Records registered at the unit edge
+  logic          [RECORDS_PER_CYCLE-1:0] arrival_valid_q;
+  dmp_record_t   [RECORDS_PER_CYCLE-1:0] arrival_record_q;
+
   // Occupancy and acceptance
   logic          [           HELD_W-1:0] queue_held_q;
   logic          [RECORDS_PER_CYCLE-1:0] arrival_room;
@@ -101,6 +105,20 @@ module dmp_event_queue
   logic                                  queue_drop_q;
   logic          [          COUNT_W-1:0] queue_drop_count_q;
 
+  // Register the records here rather than in supervision, which already drives
+  // them from flops. The boundary is then flop to flop with no logic on either side.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_valid_q <= '0;
+    end else begin
+      arrival_valid_q <= sup_queue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    arrival_record_q <= sup_queue_record;
+  end
+
   assign queue_pop = regs_queue_pop && (queue_level_q != '0);
 
   // Admit arrivals in order while there is room
@@ -115,7 +133,7 @@ module dmp_event_queue
     arrival_drop       = '0;
     for (int position = 0; position < RECORDS_PER_CYCLE; position++) begin
       arrival_rank[position] = taken;
-      if (sup_queue_valid[position]) begin
+      if (arrival_valid_q[position]) begin
         if (arrival_room[taken]) begin
           arrival_accept[position] = 1'b1;
           taken = taken + 1'b1;
@@ -136,7 +154,7 @@ module dmp_event_queue
       if (arrival_accept[position]) begin
         stage_write_enable[stage_tail_q+STAGE_PTR_W'(arrival_rank[position])] = 1'b1;
         stage_write_record[stage_tail_q+STAGE_PTR_W'(arrival_rank[position])] =
-            sup_queue_record[position];
+            arrival_record_q[position];
       end
     end
   end

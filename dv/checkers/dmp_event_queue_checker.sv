@@ -20,6 +20,8 @@ module dmp_event_queue_checker
     input logic        [    QUEUE_LEVEL_W-1:0] queue_regs_level,
     input logic        [          COUNT_W-1:0] queue_regs_drop_count,
     input logic                                queue_pop,
+    input logic        [RECORDS_PER_CYCLE-1:0] arrival_valid_q,
+    input dmp_record_t [RECORDS_PER_CYCLE-1:0] arrival_record_q,
     input logic        [RECORDS_PER_CYCLE-1:0] arrival_accept,
     input logic        [RECORDS_PER_CYCLE-1:0] arrival_drop,
     input logic        [                  1:0] arrival_accept_count,
@@ -38,26 +40,46 @@ module dmp_event_queue_checker
 
   localparam int unsigned STAGE_DEPTH = 16;
 
-  logic [7:0] slot_loaded_q;
-  logic [1:0] accept_count_q;
-  logic       head_loaded;
-  logic       held_matches_level;
-  logic       stage_fits;
-  logic       distances_agree;
+  logic        [                  7:0] slot_loaded_q;
+  logic        [                  1:0] accept_count_q;
+  logic                                head_loaded;
+  logic                                held_matches_level;
+  logic                                stage_fits;
+  logic                                distances_agree;
+  logic        [RECORDS_PER_CYCLE-1:0] port_valid_q;
+  dmp_record_t [RECORDS_PER_CYCLE-1:0] port_record_q;
+  logic                                arrival_follows_port;
 
   // Track which head slots hold a landed record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_loaded_q  <= '0;
       accept_count_q <= '0;
+      port_valid_q   <= '0;
     end else begin
       accept_count_q <= arrival_accept_count;
+      port_valid_q   <= sup_queue_valid;
       for (int slot = 0; slot < 8; slot++) begin
         if (head_bypass[slot] || head_land[slot]) begin
           slot_loaded_q[slot] <= 1'b1;
         end else if (queue_pop && (head_slot == 3'(slot))) begin
           slot_loaded_q[slot] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Keep the port records of the previous cycle
+  always_ff @(posedge clk) begin
+    port_record_q <= sup_queue_record;
+  end
+
+  // Records are admitted exactly one cycle after they reach the ports
+  always_comb begin
+    arrival_follows_port = arrival_valid_q == port_valid_q;
+    for (int position = 0; position < RECORDS_PER_CYCLE; position++) begin
+      if (port_valid_q[position] && (arrival_record_q[position] != port_record_q[position])) begin
+        arrival_follows_port = 1'b0;
       end
     end
   end
@@ -87,6 +109,7 @@ module dmp_event_queue_checker
       assert (held_matches_level);
       assert ((arrival_accept & arrival_drop) == '0);
       assert (distances_agree);
+      assert (arrival_follows_port);
     end
   end
 
@@ -125,9 +148,12 @@ module dmp_event_queue_checker
   level_counts_after_two_cycles :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_matches_level);
 
+  arrival_registered_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) arrival_follows_port);
+
   arrival_accepted_or_dropped :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (arrival_accept | arrival_drop) == sup_queue_valid && (arrival_accept & arrival_drop) == '0);
+      (arrival_accept | arrival_drop) == arrival_valid_q && (arrival_accept & arrival_drop) == '0);
 
   distances_agree_with_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) distances_agree);
@@ -155,7 +181,7 @@ module dmp_event_queue_checker
       end
       for (int position = 0; position < RECORDS_PER_CYCLE; position++) begin
         if (arrival_accept[position]) begin
-          expected_records.push_back(sup_queue_record[position]);
+          expected_records.push_back(arrival_record_q[position]);
         end
       end
       drop_count_matches :
@@ -193,6 +219,8 @@ bind dmp_event_queue dmp_event_queue_checker #(
     .queue_regs_level      (queue_regs_level),
     .queue_regs_drop_count (queue_regs_drop_count),
     .queue_pop             (queue_pop),
+    .arrival_valid_q       (arrival_valid_q),
+    .arrival_record_q      (arrival_record_q),
     .arrival_accept        (arrival_accept),
     .arrival_drop          (arrival_drop),
     .arrival_accept_count  (arrival_accept_count),
