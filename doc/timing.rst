@@ -93,6 +93,7 @@ uncertainty is charged on both sides, which leaves 0.25 ns in hand.
        ``regs_sched_cmd_valid``, ``regs_sched_cmd``,
        ``regs_verdict_action``, ``sched_table_token_s0``,
        ``sched_table_init_*``, ``table_rmw_token_s3``,
+       ``sup_queue_valid``, ``sup_queue_record``,
        ``verdict_regs_*_count``, ``queue_regs_level``,
        ``queue_regs_drop``, ``queue_regs_drop_count``
    * - Any other

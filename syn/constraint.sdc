@@ -42,6 +42,7 @@ set flop_ports {
   regs_sched_cmd_valid regs_sched_cmd regs_verdict_action
   sched_table_token_s0 sched_table_init_active_s0 sched_table_init_index_s0
   table_rmw_token_s3
+  sup_queue_valid sup_queue_record
   verdict_regs_reason_count verdict_regs_port_count
   queue_regs_level queue_regs_drop queue_regs_drop_count
 }
