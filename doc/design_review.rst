@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who had only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
 against the requirements added two cases (rows 10 and 11), the queue design
-added row 12, the unit layouts added row 13 and the placement of the whole
-design added row 14. Every fix below is part of
+added row 12, the unit layouts added rows 13 and 15 and the placement of
+the whole design added row 14. Every fix below is part of
 the specification in :doc:`interface`.
 
 The last column names the test or run that covers the case. A name in the
@@ -123,7 +123,7 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
        forwards two deadline writes to the sweeper, confirms its decisions two
        cycles after the compare and adds the decisions in flight to the flag
        of a token. A record is counted in ``QUEUE_LEVEL`` five cycles after
-       its raise.
+       its raise (six since row 15).
      - ``corner/corner_sweep_window``, the ``rmw`` bench, the forwarding proof
        of ``make formal``, the pipeline model of ``make model`` and
        ``make pnr`` of both units
@@ -143,3 +143,19 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
        tlast beat is in the input register, the input register assertions
        of the parser checker, ``top/top_reset_mid_traffic`` and
        ``make pnr PNR_TOP=dmp_frame_parser``
+   * - 15
+     - The event queue layout missed setup by 0.17 ns from
+       ``sup_queue_valid`` into the staging records. The records went from
+       the supervision registers through the queue's admission logic in one
+       cycle, under half the period, and the minimum input delay of the
+       unit budget put about 2 ns of hold buffers on that path. Found by the
+       event queue layout.
+     - Medium
+     - The queue registers the records and their valid at its input, so
+       the boundary is flop to flop and is budgeted as driven from flops.
+       A record is kept or dropped four cycles after its raise and counted
+       in ``QUEUE_LEVEL`` after six. Its timestamp is still taken when it is
+       raised.
+     - ``corner/corner_host_queue_timing``, ``corner/corner_timestamps``,
+       ``corner/corner_storm``, ``corner/corner_queue_overflow`` and
+       ``make pnr PNR_TOP=dmp_event_queue``

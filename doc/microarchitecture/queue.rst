@@ -40,7 +40,9 @@ Normal operation
 ----------------
 
 Records arrive on ``sup_queue_valid`` and ``sup_queue_record`` in the order
-sweeper ALARM, frame ALARM, frame CLEAR. They are accepted in that order while
+sweeper ALARM, frame ALARM, frame CLEAR. They enter a register at the unit's
+input (``arrival_valid_q``, ``arrival_record_q``) with no logic in front of
+it, and are admitted from that register. They are accepted in that order while
 the queue holds fewer than ``QUEUE_RECORDS`` records, counting the staging
 FIFO, the banks and the head slots. A record that finds the queue full is
 dropped, so the records of one cycle that get in are always the earlier ones.
@@ -63,9 +65,8 @@ A pop advances the head index by one and frees the head slot. A pop while
 Timing
 ~~~~~~
 
-Take a record that appears on ``sup_queue_valid`` in cycle a. The
-supervision unit registers its records, so this is one cycle after the cycle
-in which the record was raised.
+Take a record raised in cycle r. The supervision unit drives it on
+``sup_queue_valid`` in cycle r + 3 from its S8 and sweeper registers.
 
 .. list-table::
    :header-rows: 1
@@ -73,20 +74,24 @@ in which the record was raised.
 
    * - Cycle
      - Event
-   * - a
-     - Accepted or dropped. Staging tail written at the end of the cycle
-   * - a + 1
+   * - r + 3
+     - On the ports. Input register loaded at the end of the cycle
+   * - r + 4
+     - Accepted or dropped against ``queue_held_q``. Staging tail written
+       at the end of the cycle
+   * - r + 5
      - ``queue_regs_drop`` and ``queue_regs_drop_count`` show a drop.
        The record leaves the staging FIFO if it is the front
-   * - a + 2
+   * - r + 6
      - Counted in ``queue_regs_level``, and at the head if every older
        record has been popped
 
-A record is therefore counted and readable three cycles after it was raised,
-one cycle inside the specification's bound of four. The level follows a fixed
-rule that a testbench can check exactly: the internal count of held records
-minus ``queue_regs_level`` always equals the number of records accepted in the
-previous cycle.
+These are the cycles that the interface specification fixes (Event queue).
+The level follows a fixed rule that a testbench can check exactly: the
+internal count of held records minus ``queue_regs_level`` always equals the
+number of records accepted in the previous cycle. A pop changes both counts
+in the same cycle, so a pop in cycle r + 3 or earlier makes room for the
+record and a later one does not.
 
 ``queue_regs_head`` reads zero while ``queue_regs_head_valid`` is low. A
 count clear (``regs_units_count_clear``) sets the drop count to zero at the
@@ -145,7 +150,8 @@ Timing
 
 The longest paths start at the macro outputs and end in the head slots, or
 start at the distance registers and end at the macro address and enable
-pins. Synthesized alone with the layout flow at full size and timed before
+pins. The record inputs from supervision end at the input register, so the
+admission logic has the whole cycle. Synthesized alone with the layout flow at full size and timed before
 placement at the slow corner, the unit had 5.3 ns of setup slack at 80 MHz.
 
 Checker
@@ -155,9 +161,10 @@ Checker
 asserts that the level and the held count never exceed ``QUEUE_RECORDS``,
 that the staging FIFO never overflows and stays within 11 records, that the
 head valid equals a nonzero level and the head slot is loaded, that no bank
-is read and written in one cycle, that each arrival is either accepted or
-dropped and drops happen only on a full queue, and the level timing rule
-above. It also asserts that at most eight records are fetched and that the
+is read and written in one cycle, that the input register holds the port
+records of the previous cycle, that each registered arrival is either
+accepted or dropped and drops happen only on a full queue, and the level
+timing rule above. It also asserts that at most eight records are fetched and that the
 distance registers agree, so that the records in the banks and the fetched
 ones add up to the records past the head, and those and the staging FIFO to
 the held count. In simulation it keeps its own list of accepted records,

@@ -144,8 +144,11 @@ Records
 Records leave on ``sup_queue_valid`` and ``sup_queue_record`` three cycles
 after the cycle in which they were raised, in the order sweeper ALARM, frame
 ALARM, frame CLEAR, and every record of one cycle carries the same timestamp.
-The queue counts a record two cycles after that, so a record is counted in
-``QUEUE_LEVEL`` five cycles after it was raised.
+The ports are wired straight from the S8 registers, the sweeper record
+register and ``tod_s8``, with no logic, because the boundary is budgeted as
+driven from flops (Timing, Unit boundaries). The queue registers the
+records at its input and counts a record three cycles after they leave, so a
+record is counted in ``QUEUE_LEVEL`` six cycles after it was raised.
 
 Unit boundary
 -------------
