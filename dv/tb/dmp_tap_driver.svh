@@ -8,6 +8,7 @@ class dmp_tap_job;
   int tuser_beat;
   int bad_keep_beat;
   bit [1:0] bad_keep;
+  longint cut_cycle;
   longint first_cycle;
   longint tlast_cycle;
   bit started;
@@ -19,6 +20,7 @@ class dmp_tap_job;
     tuser_beat = -1;
     bad_keep_beat = -1;
     bad_keep = 2'b10;
+    cut_cycle = -1;
   endfunction
 
   function int beats();
@@ -67,6 +69,14 @@ class dmp_tap_driver;
       gap_left = 0;
     end
     if (current == null) begin
+      idle();
+      return;
+    end
+
+    // Stop the frame without its tlast, as a link that goes down
+    if (current.cut_cycle >= 0 && vif.cycle >= current.cut_cycle) begin
+      current.done = 1'b1;
+      current = null;
       idle();
       return;
     end

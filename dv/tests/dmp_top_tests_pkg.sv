@@ -106,6 +106,7 @@ package dmp_top_tests_pkg;
   `include "top_supervision_basic.svh"
   `include "top_host_reads.svh"
   `include "top_traffic_line_rate_mix.svh"
+  `include "top_reset_held_beats.svh"
 
   function automatic dmp_top_test create_test(string name, dmp_env env);
     case (name)
@@ -143,6 +144,10 @@ package dmp_top_tests_pkg;
       end
       "top_traffic_line_rate_mix": begin
         top_traffic_line_rate_mix test = new(env);
+        return test;
+      end
+      "top_reset_held_beats": begin
+        top_reset_held_beats test = new(env);
         return test;
       end
       default: return null;
