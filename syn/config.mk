@@ -73,6 +73,19 @@ export IO_CONSTRAINTS = $(DMP_ROOT)/syn/dmp_event_queue_pins.tcl
 # The power grid cannot reach a row left in the 20 um gap between two banks
 export TAPCELL_TCL = $(DMP_ROOT)/syn/dmp_macro_rows_tapcell.tcl
 endif
+# The transparent-clock capture queue takes the same rows for its four record
+# tiles. Its 1,804 ports sit on the band's two sides at one track of spacing,
+# which sets the band at about 600 um.
+ifeq ($(DMP_TOP),dmp_tc_capture_queue)
+DMP_DIE_AREA = 0 0 1472 1499
+DMP_CORE_AREA = 20.16 22.68 1451.52 1477.98
+DMP_DENSITY_UNIT = 0.4
+export FASTROUTE_TCL = $(DMP_ROOT)/syn/dmp_fastroute.tcl
+export MACRO_PLACEMENT_TCL = $(DMP_ROOT)/syn/dmp_tc_capture_queue_macros.tcl
+export IO_CONSTRAINTS = $(DMP_ROOT)/syn/dmp_tc_capture_queue_pins.tcl
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export TAPCELL_TCL = $(DMP_ROOT)/syn/dmp_macro_rows_tapcell.tcl
+endif
 
 # Slot scheduler
 # The eight parser descriptors, the host command and the token give the
