@@ -173,7 +173,7 @@ Transparent-clock engine
   ``assign`` counts as a branch.
 * The engine is synthesized and timed (``make synth SYNTH_TOP=dmp_tc_top``)
   but not laid out. Its layout is not yet part of its sign-off steps.
-* The engine is large for its function: 17,783 flops and 1.86 mm² of logic
+* The engine is large for its function: 17,789 flops and 1.86 mm² of logic
   before layout (``make synth SYNTH_TOP=dmp_tc_top``), about 0.13 mm² for each
   corrector. Most of it is the pipelined residence and correction arithmetic
   and the record fields. Registers could be shared between the residence and

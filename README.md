@@ -170,7 +170,7 @@ table rules, ordering, registers and reset.
 | Mutants | 30, every one killed or at most 2 waived | all 30 rows in CI: 26 killed, 2 proved equivalent by eqy (`m040`, `m057`), 2 waived as equivalent without a proof (`m041`, `m055`). Three rows left with their lines (two dead lines removed, one moved to a new unit) and three were drawn in their place. `m065` was killed in a run of its row after its test changed | `make mutants MUTANT_PROOFS=1` (HSR/PRP units) |
 | Same-bucket forwarding and slot determinism | proved | forwarding proved by k-induction at depth 12 with 4 buckets, slot determinism by k-induction at depth 24 | `make formal` |
 | Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 7.7 and 4.0 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
-| Whole engine at 80 MHz, before layout | no negative setup slack | +3.38 ns worst setup slack (slow corner), 27,732 cells, 6 SRAM macros | `make synth SYNTH_TOP=dmp_hsr_top` |
+| Whole engine at 80 MHz, before layout | no negative setup slack | +3.45 ns worst setup slack (slow corner, `rx_offset` into the receive stamper's `frame_delay_q`), +6.55 ns between flops, 95,464 cells with 17,789 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros | `make synth SYNTH_TOP=dmp_tc_top` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `hsr_top_smoke` passes | `make gates GATES_TOP=dmp_hsr_top` |
 
 The engine's layout is not signed off, so its release 1.0 is not marked. A
