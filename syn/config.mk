@@ -87,6 +87,21 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TAPCELL_TCL = $(DMP_ROOT)/syn/dmp_macro_rows_tapcell.tcl
 endif
 
+# The HSR/PRP engine's first two layouts, with the flow's macro placer, routed
+# globally and then left tens of thousands of Metal2 shorts and spacing faults
+# in detailed routing. Its six table macros take the match table's rows, and
+# its band is 731 um high, so that the cells fill about 30 percent of it at a
+# density of 0.4.
+ifeq ($(DMP_TOP),dmp_hsr_top)
+DMP_DIE_AREA = 0 0 2475 1530
+DMP_CORE_AREA = 20.16 22.68 2454.72 1508.22
+DMP_DENSITY_UNIT = 0.4
+export FASTROUTE_TCL = $(DMP_ROOT)/syn/dmp_fastroute.tcl
+export MACRO_PLACEMENT_TCL = $(DMP_ROOT)/syn/dmp_hsr_top_macros.tcl
+export IO_CONSTRAINTS = $(DMP_ROOT)/syn/dmp_hsr_top_pins.tcl
+export TAPCELL_TCL = $(DMP_ROOT)/syn/dmp_macro_rows_tapcell.tcl
+endif
+
 # Slot scheduler
 # The eight parser descriptors, the host command and the token give the
 # scheduler about 3,200 ports around a small core. A 500 um core holds them at
