@@ -170,7 +170,7 @@ table rules, ordering, registers and reset.
 | Mutants | 30, every one killed or at most 2 waived | all 30 rows in CI: 26 killed, 2 proved equivalent by eqy (`m040`, `m057`), 2 waived as equivalent without a proof (`m041`, `m055`). Three rows left with their lines (two dead lines removed, one moved to a new unit) and three were drawn in their place. `m065` was killed in a run of its row after its test changed | `make mutants MUTANT_PROOFS=1` (HSR/PRP units) |
 | Same-bucket forwarding and slot determinism | proved | forwarding proved by k-induction at depth 12 with 4 buckets, slot determinism by k-induction at depth 24 | `make formal` |
 | Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 7.7 and 4.0 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
-| Whole engine at 80 MHz, before layout | no negative setup slack | +3.45 ns worst setup slack (slow corner, `rx_offset` into the receive stamper's `frame_delay_q`), +6.55 ns between flops, 95,464 cells with 17,789 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros | `make synth SYNTH_TOP=dmp_tc_top` |
+| Whole engine at 80 MHz, before layout | no negative setup slack | +3.38 ns worst setup slack (slow corner), 27,732 cells, 6 SRAM macros | `make synth SYNTH_TOP=dmp_hsr_top` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `hsr_top_smoke` passes | `make gates GATES_TOP=dmp_hsr_top` |
 
 The engine's layout is not signed off, so its release 1.0 is not marked. A
@@ -234,7 +234,7 @@ ports, MAC contract, formats, correction rules, registers and reset.
 | RTL line and branch coverage, cover points | 90%, every cover point | 780 of 780 lines and 423 of 423 branches of `rtl/tc/`, 117 of 117 cover bins, no exclusion | `make coverage` |
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 1 proved equivalent by eqy (`m081`), 1 waived as equivalent without a proof (`m069`) | `make mutants` (transparent-clock units) |
 | Corrector octets, beats, context and bound, capture drain | proved, a bounded proof with its depth | beat count, framing, octets outside the windows and the first-beat context of the correction stage proved without a bound (k-induction at depth 4) with free gaps and stalls, at frames of up to 24 beats (32 for the context). The hold bound to depth 21 with free gaps and stalls and 40 with a busy stream. Capture drain in order and without loss to depth 12 | `make formal` |
-| Whole engine at 80 MHz, before layout | no negative setup slack | +3.58 ns worst setup slack (slow corner, on an input path), +6.56 ns between flops, 95,592 cells with 17,783 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros, on the RTL before the register fixes of `irq` and the capture pop, which added 6 flops and were not synthesized again | `make synth SYNTH_TOP=dmp_tc_top` |
+| Whole engine at 80 MHz, before layout | no negative setup slack | +3.45 ns worst setup slack (slow corner, `rx_offset` into the receive stamper's `frame_delay_q`), +6.55 ns between flops, 95,464 cells with 17,789 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros | `make synth SYNTH_TOP=dmp_tc_top` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 2, the null abort beats taken by the MACs, `tc_top_smoke` passes | `make gates GATES_TOP=dmp_tc_top` |
 
 The engine is synthesized and timed but not laid out.
