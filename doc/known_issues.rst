@@ -77,13 +77,6 @@ Weaknesses
 * The parser's content properties (field values) do not close by induction
   and are not part of ``make formal``. Its timing properties are proved
   without a bound outside the make target only.
-* The reference model counts a record in its queue level in the cycle the
-  record is raised, so it applies a ``QUEUE_POP`` to a record that the block
-  may not show for up to 5 more cycles. The specification ignores a pop
-  while ``QUEUE_LEVEL`` is 0, but the model does not know the exact cycle in
-  which a record appears within its window. No test pops while a record
-  raised in the last 5 cycles is still on its way to the head, so no test
-  reaches that case.
 * The rules for a counter clear and an increment in one cycle, and for a
   write-one-to-clear and a new event in one cycle, are checked at the ports
   for ``CMD_DONE`` only. Its event cycle follows from ``BUSY``, while the

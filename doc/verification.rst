@@ -79,6 +79,11 @@ specification's Refresh at S5 section. A command token executes atomically.
 The sweeper honors the cancel rule by remembering the last cycle in which a
 token wrote each subscription's supervision state.
 
+A record raised in cycle r is kept or dropped in cycle r + 4, ahead of the
+pop of that cycle, and is counted in ``QUEUE_LEVEL`` from cycle r + 6, so
+the level, the head, the drop count and ``QUEUE_OVERFLOW`` are predicted in
+every cycle.
+
 The model predicts these results:
 
 .. list-table::
@@ -88,7 +93,7 @@ The model predicts these results:
    * - Result
      - Prediction
    * - Verdict
-     - Cycle t0 + 22, action, reason, hit, ``sub_id`` and T for every
+     - Cycle t0 + 23, action, reason, hit, ``sub_id`` and T for every
        accepted frame, and no verdict otherwise
    * - Records
      - Type, source, subscription and timestamp of every ALARM and CLEAR, in
@@ -103,7 +108,7 @@ The model predicts these results:
 Some register values depend on timing that the specification bounds but does
 not fix. The model then marks the bits unknown and the read is not compared:
 ``BUSY`` and the ``RESULT_*`` registers between a command's S5 and 24 cycles
-after its write, queue registers within 5 cycles of a raise, counters within
+after its write, the age source within 7 cycles of a raise, counters within
 25 cycles of a verdict or an overrun, and sticky interrupt bits within the
 window of the event that sets them. A ``BUSY`` read of 0 tells the model that
 the command has completed, so the results are compared from then on.
@@ -117,7 +122,7 @@ Checks
 
 The scoreboard fails a test on any of these:
 
-* A verdict that is missing, extra, not exactly 22 cycles after its tlast,
+* A verdict that is missing, extra, not exactly 23 cycles after its tlast,
   or with a field different from the model's. Verdict outputs that are not
   zero while ``verdict_valid`` is low.
 * A register read whose known bits differ from the model's, a wrong
@@ -292,6 +297,15 @@ Test plan
        new random actions every 400 frames, TALs of 0 to 3 ms, and the verdict
        and overrun counters of every port. Two seeds
      - Tap occupancy
+   * - ``top_reset_held_beats``
+     - Resets of 1, 2, 3 and 8 cycles with a beat on every tap in the last
+       cycle before ``rst_n`` falls (a tlast, one-beat runts, a first beat
+       and middle beats), the taps idle or still streaming through reset and
+       ending frames in both synchronizer cycles. No verdict may follow for
+       those frames. An access completes in the first cycle out of the
+       synchronizer, a frame starting there is ignored, and each frame
+       starting in the cycle ``ready`` rises gets one verdict at exactly L
+     - None
 
 Results
 -------
@@ -486,7 +500,3 @@ specification before either side changes.
   so a change of ``ACTION_*`` with frames in flight may show either.
 * An entry that was never written since initialization has a known valid bit
   of 0 and an unknown key and ``sub_id``.
-* A record raised while the queue holds 2,040 records or more may be kept or
-  dropped. The scoreboard accepts the block's choice there, keeps the model's
-  level and drop count in step with it, and still requires the kept records to
-  be in raised order and ``QUEUE_DROP_COUNT`` to equal the number missing.

@@ -353,8 +353,8 @@ Test plan
      - None
    * - ``corner_host_queue_timing``
      - ``QUEUE_LEVEL``, ``QUEUE_HEAD_INFO`` and both timestamp words read
-       exactly 5 cycles after a sweeper ALARM raised into an empty queue, the
-       level and head 5 cycles after a frame ALARM and CLEAR raised at one
+       exactly 6 cycles after a sweeper ALARM raised into an empty queue, the
+       level and head 6 cycles after a frame ALARM and CLEAR raised at one
        S5, and the head record and timestamp unchanged in every second cycle
        from 2 before to 7 after a second record arrives. Then 32 TAL-0
        streams fill the stalled queue past 2,048 records: level, drop count,

@@ -8,8 +8,8 @@ package dmp_ref_model_pkg;
   localparam int NUM_PORTS = 8;
   localparam int SLOT_PERIOD = 9;
   localparam int HOST_SLOT = 8;
-  localparam int VERDICT_LATENCY = 22;
-  localparam int TLAST_TO_S0 = 3;
+  localparam int VERDICT_LATENCY = 23;
+  localparam int TLAST_TO_S0 = 4;
   localparam int ACCESS_TO_S0 = 2;
   localparam int S0_TO_S5 = 5;
   localparam int TAP_RULE_CYCLES = 9;
@@ -21,7 +21,9 @@ package dmp_ref_model_pkg;
   localparam int GRACE_UNITS = 2;
   localparam int LATE_UNITS = 1;
   localparam int CMD_MAX_CYCLES = 24;
-  localparam int QUEUE_VISIBLE_CYCLES = 5;
+  localparam int QUEUE_DECIDE_CYCLES = 4;
+  localparam int QUEUE_DROP_COUNT_CYCLES = 5;
+  localparam int QUEUE_VISIBLE_CYCLES = 6;
   localparam int RESET_SYNC_CYCLES = 2;
   localparam int INIT_CYCLES = 1024;
   localparam int MAX_FRAME_OCTETS = 65535;
@@ -189,8 +191,8 @@ package dmp_ref_model_pkg;
     bit [9:0] sub_id;
     longint unsigned timestamp;
     longint raised;
+    bit decided;
     bit dropped;
-    bit near_full;
     longint unsigned lapse_ns;
     bit time_stepped;
   } record_t;
@@ -655,18 +657,20 @@ package dmp_ref_model_pkg;
     int reason_seen[NUM_REASONS];
     int frames_ignored;
 
-    // Event queue
+    // Event queue, with the occupancy at admission and the level as read
     record_t records[$];
     int queue_level;
+    int queue_occupancy;
     int head_index;
-    int scan_index;
+    int decide_index;
+    int show_index;
     longint last_raise;
     longint last_pop;
     int records_raised;
     int records_popped;
 
     function new();
-      overflow_bit = new(QUEUE_VISIBLE_CYCLES + 2);
+      overflow_bit = new(0);
       cmd_done_bit = new(CMD_MAX_CYCLES + 1);
       overrun_bit = new(VERDICT_LATENCY + 4);
       step_threshold_ns = 64'd1000;
@@ -734,8 +738,10 @@ package dmp_ref_model_pkg;
       tokens.delete();
       records.delete();
       queue_level = 0;
+      queue_occupancy = 0;
       head_index = 0;
-      scan_index = 0;
+      decide_index = 0;
+      show_index = 0;
       last_raise = -1000;
       last_pop = -1000;
 
@@ -806,7 +812,7 @@ package dmp_ref_model_pkg;
       return 1'b0;
     endfunction
 
-    // Queue a record
+    // Raise a record, which reaches the queue a fixed number of cycles later
     function void raise(bit kind, bit source, int sub, longint unsigned lapse);
       record_t record;
       record.kind = kind;
@@ -816,15 +822,47 @@ package dmp_ref_model_pkg;
       record.raised = cycle;
       record.lapse_ns = lapse;
       record.time_stepped = last_time_step >= states[sub].armed_cycle;
-      record.dropped = queue_level >= QUEUE_RECORDS;
-      record.near_full = queue_level >= QUEUE_RECORDS - 2 * QUEUE_VISIBLE_CYCLES;
-      if (record.dropped) begin
-        drop_count++;
-        overflow_bit.set(cycle);
-      end else queue_level++;
+      record.decided = 1'b0;
+      record.dropped = 1'b0;
       records.push_back(record);
       records_raised++;
       last_raise = cycle;
+    endfunction
+
+    function void skip_dropped();
+      while (head_index < decide_index && records[head_index].dropped) head_index++;
+    endfunction
+
+    // Keep or drop the records raised four cycles ago, ahead of this cycle's pop
+    function void admit_records();
+      while (decide_index < records.size() &&
+             records[decide_index].raised <= cycle - QUEUE_DECIDE_CYCLES) begin
+        records[decide_index].decided = 1'b1;
+        if (queue_occupancy >= QUEUE_RECORDS) begin
+          records[decide_index].dropped = 1'b1;
+          drop_count++;
+        end else queue_occupancy++;
+        decide_index++;
+      end
+      skip_dropped();
+    endfunction
+
+    // Count the records raised five cycles ago from the next cycle on, after this cycle's
+    // W1C, so that a drop and a clear of QUEUE_OVERFLOW in one cycle leave the bit set
+    function void show_records();
+      while (show_index < decide_index &&
+             records[show_index].raised <= cycle - (QUEUE_VISIBLE_CYCLES - 1)) begin
+        if (records[show_index].dropped) overflow_bit.set(cycle);
+        else queue_level++;
+        show_index++;
+      end
+    endfunction
+
+    // Kept records that were never popped
+    function int records_unread();
+      int count = 0;
+      for (int k = head_index; k < records.size(); k++) if (!records[k].dropped) count++;
+      return count;
     endfunction
 
     // Sweeper decision of this cycle
@@ -1096,7 +1134,7 @@ package dmp_ref_model_pkg;
     endfunction
 
     function bit queue_settled(longint c);
-      return queue_stable(c) && c - last_pop > 2;
+      return c - last_pop > 2;
     endfunction
 
     function bit counters_quiet(longint c);
@@ -1114,7 +1152,9 @@ package dmp_ref_model_pkg;
         known[INT_QUEUE_LEVEL] = 1'b1;
         value[INT_QUEUE_LEVEL] = queue_level != 0 && queue_level >= int'(queue_threshold[11:0]);
       end
-      if (queue_settled(c) && c - age_limit_written > 3) begin
+      if (queue_settled(
+              c
+          ) && c - last_raise > QUEUE_VISIBLE_CYCLES + 1 && c - age_limit_written > 3) begin
         limit = queue_age_limit;
         if (queue_level == 0) begin
           known[INT_QUEUE_AGE] = 1'b1;
@@ -1183,17 +1223,9 @@ package dmp_ref_model_pkg;
         REG_CMD_ENTRY: value = cmd_entry;
         REG_CMD_CONFREV: value = cmd_confrev;
         REG_CMD_CONFIG_FLAGS: value = cmd_config_flags;
-        REG_QUEUE_LEVEL: begin
-          value = queue_level;
-          if (!queue_stable(c)) known = 0;
-        end
+        REG_QUEUE_LEVEL: value = queue_level;
         REG_QUEUE_HEAD_INFO, REG_QUEUE_HEAD_TS_LO, REG_QUEUE_HEAD_TS_HI: begin
-          if (queue_level != 0 ? c - records[head_index].raised < QUEUE_VISIBLE_CYCLES :
-                                 !queue_stable(
-                  c
-              ))
-            known = 0;
-          else if (queue_level != 0) begin
+          if (queue_level != 0) begin
             if (offset == REG_QUEUE_HEAD_INFO)
               value = {
                 1'b1,
@@ -1209,7 +1241,7 @@ package dmp_ref_model_pkg;
         end
         REG_QUEUE_DROP_COUNT: begin
           value = drop_count;
-          if (!queue_stable(c) || counters_poisoned) known = 0;
+          if (counters_poisoned) known = 0;
         end
         default: begin
           if (offset >= REG_RESULT_KEY_DA_LO && offset <= REG_RESULT_DEADLINE_HI) begin
@@ -1345,10 +1377,10 @@ package dmp_ref_model_pkg;
         REG_QUEUE_POP: begin
           if (queue_level > 0) begin
             queue_level--;
+            queue_occupancy--;
             records_popped++;
-            scan_index = head_index + 1;
-            head_index = scan_index;
-            while (head_index < records.size() && records[head_index].dropped) head_index++;
+            head_index++;
+            skip_dropped();
           end
           last_pop = cycle;
         end
@@ -1471,45 +1503,11 @@ package dmp_ref_model_pkg;
       end
       try_complete();
 
-      // Host access and taps
+      // Queue admission, host access, queue visibility and taps
+      admit_records();
       if (obs.psel && obs.penable && obs.pready) apb_access(obs);
+      show_records();
       if (c >= reset_rise + RESET_SYNC_CYCLES) taps(obs);
-    endfunction
-
-    // Whether a record that arrives near a pop of a full queue is kept is not specified, so
-    // the model follows the block there: the records from the last pop up to index are
-    // dropped and the one at index is kept.
-    function bit follow_queue(int index);
-      for (int k = scan_index; k <= index; k++) if (!records[k].near_full) return 1'b0;
-      for (int k = scan_index; k < index; k++) begin
-        if (!records[k].dropped) begin
-          records[k].dropped = 1'b1;
-          queue_level--;
-          drop_count++;
-        end
-      end
-      if (records[index].dropped) begin
-        records[index].dropped = 1'b0;
-        queue_level++;
-        drop_count--;
-      end
-      head_index = index;
-      return 1'b1;
-    endfunction
-
-    // Records never read are acceptable only when all of them came next to a full queue
-    function bit drop_tail();
-      for (int k = head_index; k < records.size(); k++)
-      if (!records[k].dropped && !records[k].near_full) return 1'b0;
-      for (int k = head_index; k < records.size(); k++) begin
-        if (!records[k].dropped) begin
-          records[k].dropped = 1'b1;
-          queue_level--;
-          drop_count++;
-        end
-      end
-      head_index = records.size();
-      return 1'b1;
     endfunction
 
     // Hand-worked cases from the specification

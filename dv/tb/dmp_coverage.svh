@@ -206,6 +206,7 @@ class dmp_coverage;
   bit sweep_raise;
   bit sweep_record;
   int records_before;
+  int decided_before;
   int overruns_before;
 
   // Last supervision write of each subscription
@@ -280,6 +281,7 @@ class dmp_coverage;
     sweep_raise = 1'b0;
     sweep_record = 1'b0;
     records_before = model.records.size();
+    decided_before = model.decide_index;
     overruns_before = model.frames_overrun;
 
     // Catch a reset in mid-traffic
@@ -370,11 +372,11 @@ class dmp_coverage;
     end
 
     // Count dropped records and compare the sweeper record with the decision above
+    for (int k = decided_before; k < model.decide_index; k++)
+    if (model.records[k].dropped) event_cg.sample(EVENT_QUEUE_FULL_DROP);
     sweeper_records = 0;
-    for (int k = records_before; k < model.records.size(); k++) begin
-      if (model.records[k].dropped) event_cg.sample(EVENT_QUEUE_FULL_DROP);
-      if (model.records[k].source == SOURCE_SWEEPER) sweeper_records++;
-    end
+    for (int k = records_before; k < model.records.size(); k++)
+    if (model.records[k].source == SOURCE_SWEEPER) sweeper_records++;
     if (sweeper_records != int'(sweep_raise && sweep_record))
       dmp_report::error(c, $sformatf(
                         "coverage: %0d sweeper records in the model, %0d expected for sub %0d",

@@ -268,12 +268,9 @@ class dmp_env;
       reader.stalled = 1'b0;
       reader.drain(model);
 
-      // Records raised next to a full queue may have been dropped by the block
-      if (!model.drop_tail())
-        dmp_report::error(
-            vif.cycle, $sformatf(
-            "%0d records never appeared at the queue head", model.records.size() - model.head_index
-            ));
+      if (model.records_unread() != 0)
+        dmp_report::error(vif.cycle, $sformatf(
+                          "%0d records never appeared at the queue head", model.records_unread()));
       host.read(REG_QUEUE_DROP_COUNT, data);
     end
     finished = 1'b1;

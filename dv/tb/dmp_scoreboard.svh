@@ -227,19 +227,6 @@ class dmp_scoreboard;
       fail(c, $sformatf("queue record sub %0d type %0d with none expected", info[9:0], info[16]));
       return;
     end
-    // Near a full queue the block may have kept or dropped records differently
-    if (!record_matches(model.records[model.head_index], info, timestamp)) begin
-      for (
-          int j = model.scan_index; j < model.records.size() && j < model.scan_index + 16; j++
-      ) begin
-        if (j != model.head_index && record_matches(
-                model.records[j], info, timestamp
-            ) && model.follow_queue(
-                j
-            ))
-          break;
-      end
-    end
     record = model.records[model.head_index];
     records_checked++;
     if (trace)
@@ -253,8 +240,7 @@ class dmp_scoreboard;
           record.timestamp,
           record.lapse_ns
       );
-    if (info[9:0] != record.sub_id || info[16] != record.kind || info[17] != record.source ||
-        timestamp != record.timestamp)
+    if (!record_matches(record, info, timestamp))
       fail(c, $sformatf(
            "record sub %0d %s source %0d ts 0x%016h, expected sub %0d %s source %0d ts 0x%016h (raised at %0d)",
            info[9:0],

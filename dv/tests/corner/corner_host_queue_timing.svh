@@ -53,7 +53,7 @@ class corner_host_queue_timing extends dmp_corner_test;
             "%s: the model raised %0d records in cycle %0d, expected %0d", text, found, c, count));
   endfunction
 
-  // A sweeper ALARM into an empty queue, read at the bound of 5 cycles
+  // A sweeper ALARM into an empty queue, read in the first cycle it is counted
   task sweeper_bound(int i, bit [11:0] offset);
     longint c;
     bit [31:0] data;
@@ -75,7 +75,7 @@ class corner_host_queue_timing extends dmp_corner_test;
     drain_queue();
   endtask
 
-  // A late frame raises ALARM and CLEAR at its S5, both counted 5 cycles later
+  // A late frame raises ALARM and CLEAR at its S5, both counted 6 cycles later
   task frame_bound(int i, bit [11:0] offset);
     longint visit;
     longint first;
