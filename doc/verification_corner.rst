@@ -363,6 +363,16 @@ Test plan
        W1C with the queue full, the source set at 0x7FF and clear at 0x800
        after one pop, and the drop count after the drain
      - None
+   * - ``corner_queue_entry``
+     - The cycles of a record raised in cycle r. Into an empty queue:
+       ``QUEUE_LEVEL`` and ``QUEUE_HEAD_INFO`` still empty in r + 5, a pop in
+       r + 5 ignored and one in r + 6 taking the record, and the level source
+       on ``irq`` in r + 7 but not r + 6. Into a full queue:
+       ``QUEUE_DROP_COUNT`` old in r + 4 and new in r + 5,
+       ``QUEUE_OVERFLOW`` clear in r + 5 and set in r + 6 with its ``irq`` in
+       r + 7, a counter clear in r + 4 winning over the drop and one in r + 3
+       not, and a pop in r + 3 making room while one in r + 4 does not
+     - None
    * - ``corner_host_age_limits``
      - The age source alone, in ``INT_STATUS`` and on ``irq``: quiet on an
        empty queue with limits 0 and 0xFFFFFFFF, quiet with one fresh ALARM

@@ -38,6 +38,7 @@ package dmp_corner_tests_pkg;
   `include "corner_host_age_limits.svh"
   `include "corner_host_random_apb.svh"
   `include "corner_review_rtl.svh"
+  `include "corner_queue_entry.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
@@ -119,6 +120,10 @@ package dmp_corner_tests_pkg;
       end
       "corner_host_queue_timing": begin
         corner_host_queue_timing test = new(env, name);
+        return test;
+      end
+      "corner_queue_entry": begin
+        corner_queue_entry test = new(env, name);
         return test;
       end
       "corner_host_age_limits": begin
