@@ -310,11 +310,10 @@ Test plan
 Results
 -------
 
-The figures below come from a run of the eight tests that the top-level list
-held at the time, with their listed seeds. All eight passed, each in a few
-seconds, and also with seeds 10 to 24 in place of the listed ones. The list has
-grown since by ``top_traffic_line_rate_mix`` on two seeds, which is not part of
-these figures.
+The figures below come from one run of the eleven tests of the top-level list
+with their listed seeds (``make test``, top-level bench), on the RTL with the
+taps and the queue records registered. All eleven passed, each in a few
+seconds.
 
 .. list-table::
    :header-rows: 1
@@ -324,13 +323,13 @@ these figures.
      - Measured
      - Target
    * - Verdict latency L, all tests
-     - 22 cycles, variation 0
+     - 23 cycles, variation 0
      - 24 or less, variation 0
    * - Command latency at the tap-rule limit (polled)
-     - 14 to 20 cycles
+     - 12 to 20 cycles
      - 24 cycles or less
    * - Alarm lateness after T + TAL at the nominal rate
-     - 12.9 us
+     - 12.96 us
      - 15 us or less
 
 Coverage
@@ -457,8 +456,9 @@ Coverage results
 The figures below come from one run of ``make coverage`` inside ``.ci/run``,
 which took under 2 minutes. The regression then held 44 test runs (8
 top-level, 17 corner, 9 parser and 10 state stage runs), and all 44 passed.
-The top-level and corner lists have grown since to 10 and 32 runs, and the
-figures do not include the added tests.
+The top-level and corner lists have grown since to 11 and 33 runs, and the
+figures cover neither the added tests nor the RTL with the registered taps and
+queue records.
 
 .. list-table::
    :header-rows: 1
