@@ -65,7 +65,7 @@ that the specification defines:
   derived from ``c_ready``.
 * Every tap octet, the frame boundaries, acceptance and the tap rule. Each
   accepted frame is parsed in wire order, and its token is placed at
-  S0 = the first cycle at or after t0 + 3 with the port's slot.
+  S0 = the first cycle at or after t0 + 4 with the port's slot.
 * Every APB access phase. Register writes apply at the end of the access
   cycle. A write to ``CMD`` places a token at the first host slot at or after
   the second cycle after the write.
@@ -109,9 +109,10 @@ Some register values depend on timing that the specification bounds but does
 not fix. The model then marks the bits unknown and the read is not compared:
 ``BUSY`` and the ``RESULT_*`` registers between a command's S5 and 24 cycles
 after its write, the age source within 7 cycles of a raise, counters within
-25 cycles of a verdict or an overrun, and sticky interrupt bits within the
-window of the event that sets them. A ``BUSY`` read of 0 tells the model that
-the command has completed, so the results are compared from then on.
+27 cycles of the tlast of an accepted or overrun frame, and sticky interrupt
+bits within the window of the event that sets them. A ``BUSY`` read of 0
+tells the model that the command has completed, so the results are compared
+from then on.
 
 The model runs a self-test at the start of every test: both hash examples of
 the specification, the sequence distance across the wrap, the deadline
@@ -388,7 +389,7 @@ on a wrong premise.
    * - ``verdict_cg``
      - Every verdict compared at a port
      - Every reason on every port (cross), forward, drop and copy to host,
-       hit and miss, slot wait S0 - (t0 + 3) of 0 to 8 cycles
+       hit and miss, slot wait S0 - (t0 + 4) of 0 to 8 cycles
    * - ``class_cg``
      - Every frame that matched, at S5
      - The nine classes and checks from INITIAL to NDSCOM, stNum ahead across
