@@ -114,16 +114,13 @@ class top_reset_held_beats extends dmp_top_test;
     // Frames one cycle before and in the cycle ready rises
     ready_cycle = rise + RESET_SYNC_CYCLES + INIT_CYCLES;
     late_cycle  = ready_cycle - 1;
-    for (int p = 0; p < NUM_PORTS - 1; p++)
-      at_ready[p] = env.send(
-          p,
-          p % 2 == 0 ? goose(
-              subscription_key(p), 32'd3, 32'd1, 32'(p + 1)
-          ) : non_goose(
-              60
-          ),
-          ready_cycle
-      );
+    for (int p = 0; p < NUM_PORTS - 1; p++) begin
+      if (p % 2 == 0)
+        at_ready[p] = env.send(
+            p, goose(subscription_key(p), 32'd3, 32'd1, 32'(p + 1)), ready_cycle
+        );
+      else at_ready[p] = env.send(p, non_goose(60), ready_cycle);
+    end
     at_ready[NUM_PORTS-1] = env.send(NUM_PORTS - 1, non_goose(60), late_cycle);
     env.wait_ready();
     env.wait_verdicts();
