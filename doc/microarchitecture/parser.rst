@@ -302,8 +302,6 @@ With ``FORMAL`` defined, the same properties are immediate assertions, with
 invariants that tie the descriptor age to the tap gap. Under the
 environment of a reset in the first cycle and a ready that rises once,
 SymbiYosys proves the timing properties and the hold without a bound by
-k-induction of depth 6, with the three content assertions left out, and
-finds no failure of the content properties to a depth of 24. These runs are
-not part of ``make formal`` and were made before the input register was
-added. The invariants now follow the three-cycle descriptor, but the runs
-have not been repeated.
+k-induction of depth 7 (smtbmc with bitwuzla), with the three content
+assertions left out, and finds no failure of any property in a bounded run
+to a depth of 24. These runs are not part of ``make formal``.
