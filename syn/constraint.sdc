@@ -17,8 +17,9 @@ set_clock_uncertainty -setup 0.25 [get_clocks core_clk]
 # and wire, and the receiving unit the other 80 percent. Every other boundary
 # is split in half. A feedthrough such as the slot mux of the scheduler can
 # only be met under the first kind of boundary. The minimum delays model a
-# flop on the far side with 0.3 ns clock-to-output and a hold time that its own
-# clock-to-output covers. tod_ns is driven by the counter of the switch's 1588
+# flop on the far side with 0.3 ns clock-to-output, behind its unit's clock
+# tree where that is known, and a hold time that its own clock-to-output
+# covers. tod_ns is driven by the counter of the switch's 1588
 # clock in the same clock domain, so its real delay is well under this budget.
 # It is held to the common budget all the same, so the arithmetic on it needs
 # no port register and no one-cycle compensation. The parser still registers
@@ -46,6 +47,15 @@ set flop_ports {
   verdict_regs_reason_count verdict_regs_port_count
   queue_regs_level queue_regs_drop queue_regs_drop_count
 }
+# Earliest clock insertion delay at the fast corner of each unit whose layout
+# has reported it after clock tree synthesis, rounded down to 0.1 ns, with the
+# unit ports the unit drives
+set driver_latency {
+  0.4 {sup_rmw_flag_s6 sup_queue_valid sup_queue_record}
+  0.6 {queue_regs_head_valid queue_regs_head queue_regs_level queue_regs_drop
+       queue_regs_drop_count}
+}
+set clock_to_output 0.3
 set switch_budget [expr {0.3 * $clk_period}]
 set flop_budget [expr {0.2 * $clk_period}]
 set unit_budget [expr {0.5 * $clk_period}]
@@ -66,10 +76,29 @@ proc port_budget {port direction} {
   return $unit_budget
 }
 
+# Start a unit input no earlier than its driving flop can launch. That flop
+# waits for the clock through its own unit's tree, which a unit layout does
+# not see, so the earliest insertion delay of the driving unit is added where
+# it is known. The companion blocks reuse some of these port names for other
+# drivers, so their units keep the bare clock-to-output, as a top port does.
+proc min_input_delay {port} {
+  global driver_latency clock_to_output
+  if {[info exists ::env(DESIGN_NAME)] && [regexp {^dmp_(hsr|tc)_} $::env(DESIGN_NAME)]} {
+    return $clock_to_output
+  }
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} base
+  foreach {latency ports} $driver_latency {
+    if {[lsearch -exact $ports $base] >= 0} {
+      return [expr {$clock_to_output + $latency}]
+    }
+  }
+  return $clock_to_output
+}
+
 set data_inputs [delete_from_list [all_inputs] [get_ports [list $clock_port $reset_port]]]
 foreach port $data_inputs {
   set_input_delay -clock core_clk -max [port_budget $port input] $port
-  set_input_delay -clock core_clk -min 0.3 $port
+  set_input_delay -clock core_clk -min [min_input_delay $port] $port
 }
 if {[llength $data_inputs] > 0} {
   set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs

@@ -51,6 +51,21 @@ foreach corner {slow fast} {
     report_checks -path_delay $check -scenes $corner -format slack_only
   }
 }
+
+# Report the spread of the clock insertion delay at each corner
+foreach corner {slow fast} {
+  sta::redirect_string_begin
+  report_clock_latency -scenes $corner -digits 3
+  set latency_text [sta::redirect_string_end]
+  set earliest 1e9
+  set latest -1e9
+  foreach {line low high} [regexp -all -inline {\n *([0-9.]+) +([0-9.]+) latency} $latency_text] {
+    set earliest [expr {min($earliest, $low)}]
+    set latest [expr {max($latest, $high)}]
+  }
+  puts [format "pnr: clock insertion delay at the %s corner %.2f to %.2f ns" \
+    $corner $earliest $latest]
+}
 foreach check {max min} {
   set worst [sta::worst_slack -$check]
   puts [format "pnr: worst %s slack over both corners %.3f ns" \
