@@ -43,8 +43,9 @@ The constraints are in ``syn/constraint.sdc``, which both ``make synth`` and
      - 3.75 ns at a top port
      - 30 percent of the period for the switch logic that drives the port
    * - Input delay, minimum
-     - 0.3 ns
-     - Clock-to-output of the driving flop
+     - 0.3 ns, more at some unit ports
+     - Clock-to-output of the driving flop, after its unit's clock tree at a
+       unit port (see Minimum input delay)
    * - Input driver
      - ``sg13g2_buf_4``
      -
@@ -108,6 +109,14 @@ clock-to-output and wire fits in 2.25 ns. A port is added to the first row
 only when the RTL of its driver assigns it from a flop, and the layout of
 the driver then proves it.
 
+The event queue registers the ALARM and CLEAR records and their valid at its
+input, and supervision drives them straight from its S8 and sweeper
+registers, so ``sup_queue_*`` is in the first row with no logic at either
+end. Before, the records went through the queue's admission logic into the
+staging FIFO in the cycle they arrived, under half the period. The register
+adds one cycle between a record's raise and its count in ``QUEUE_LEVEL``,
+and the record timestamps are still taken at the raise.
+
 The slot scheduler registers its S0 token, together with the host command and
 the initialization pass that the match table uses to clear its buckets. Its
 slot multiplexer therefore ends at a flop of its own, and the match table
@@ -121,6 +130,50 @@ Each parser registers its tap and ``tod_ns`` at its input, so the tap ports
 drive flops only and the BER walker starts from a register. The register
 adds one cycle to the verdict latency, which is now 23 cycles, and the
 parser keeps ``tod_ns`` of the tlast cycle as T.
+
+Minimum input delay
+~~~~~~~~~~~~~~~~~~~
+
+In a unit layout an input delay counts from the clock at the unit's clock
+port, while the capturing flops get the clock through the unit's own tree.
+With 0.3 ns, the clock-to-output of a flop clocked at the port, every input
+that reaches a flop through little logic needs hold buffers worth nearly the
+whole insertion delay, about 2 ns of buffers at the slow corner on a direct
+path into the event queue. In the whole design the driving flop also waits
+for its clock, behind its own unit's tree. A unit port therefore starts at
+0.3 ns plus the earliest insertion delay of its driving unit at the fast
+corner, rounded down to 0.1 ns. The figures assume that the top-level tree
+brings the clock to every unit at the same time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Driving unit
+     - Insertion delay, fast corner
+     - Insertion delay, slow corner
+     - Minimum input delay of the ports it drives
+   * - ``dmp_supervision``
+     - 0.46 to 0.84 ns
+     - 0.88 to 1.31 ns
+     - 0.7 ns on ``sup_rmw_flag_s6``, ``sup_queue_valid`` and
+       ``sup_queue_record``
+   * - ``dmp_event_queue``
+     - 0.69 to 0.98 ns
+     - 1.20 to 1.54 ns
+     - 0.9 ns on ``queue_regs_*``
+
+The insertion delays were read after clock tree synthesis, with wires
+estimated from placement, in the layouts of ``make pnr
+PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45`` and ``make pnr
+PNR_TOP=dmp_event_queue``. The earliest sink in both is an SRAM clock pin.
+``syn/pnr_report.tcl`` now prints the spread at each corner for the routed
+layout. A port of another driving unit keeps 0.3 ns until a layout of that
+unit reports its figure, and so do the top ports and the units of the
+companion blocks, some of whose ports have the same names. A larger minimum
+input delay only relaxes hold, so a layout that met under 0.3 ns still meets.
+Hold between units in the whole design is not checked, because the whole
+design is not taken through clock tree synthesis.
 
 ``tod_ns`` is driven by the counter of the switch's IEEE 1588 clock in the
 same clock domain, so its real input delay is well below 3.75 ns. It is
@@ -438,7 +491,8 @@ The hold paths of the scheduler are an artefact of the unit budget. Its
 minimum input delay of 0.3 ns does not include the clock latency of the
 parser flops that drive the port, while the capturing flops of the unit get
 their latency from the clock tree, so every input that feeds a flop directly
-needs a hold buffer. In the whole design both flops hang on the same tree.
+needs a hold buffer (see Minimum input delay). In the whole design both
+flops hang on the same tree.
 Both scheduler attempts were laid out before the token register, and the
 descriptor copy that held the 2,512 hold paths is gone from the RTL since.
 
