@@ -545,7 +545,9 @@ order of `Records`_ included), less the pops whose access cycle is r + 3 or
 earlier, number 2,048. A pop in access cycle r + 4 or later does not make
 room for it. A dropped record increments ``QUEUE_DROP_COUNT`` and sets
 ``INT_STATUS.QUEUE_OVERFLOW``. A counter clear whose access cycle is r + 4
-wins over the drop, so the count reads 0 afterwards. The records kept are
+wins over the drop, so the count reads 0 afterwards. A write-one-to-clear of
+``QUEUE_OVERFLOW`` whose access cycle is r + 5 meets the drop in its cycle,
+so the bit stays set. The records kept are
 always a prefix of the raised sequence with the dropped ones removed, in
 order, and the drop count always equals the number of records missing. The
 alarm flags stay correct, so you can resync with state reads.
