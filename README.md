@@ -170,8 +170,8 @@ table rules, ordering, registers and reset.
 | Mutants | 30, every one killed or at most 2 waived | all 30 rows in CI: 26 killed, 2 proved equivalent by eqy (`m040`, `m057`), 2 waived as equivalent without a proof (`m041`, `m055`). Three rows left with their lines (two dead lines removed, one moved to a new unit) and three were drawn in their place. `m065` was killed in a run of its row after its test changed | `make mutants MUTANT_PROOFS=1` (HSR/PRP units) |
 | Same-bucket forwarding and slot determinism | proved | forwarding proved by k-induction at depth 12 with 4 buckets, slot determinism by k-induction at depth 24 | `make formal` |
 | Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 7.7 and 4.0 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
-| Whole engine at 80 MHz, before layout | no negative setup slack | +3.38 ns worst setup slack (slow corner), 27,732 cells, 6 SRAM macros | `make synth SYNTH_TOP=dmp_hsr_top` |
-| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `hsr_top_smoke` passes | `make gates GATES_TOP=dmp_hsr_top` |
+| Whole engine at 80 MHz, before layout | no negative setup slack | +3.38 ns worst setup slack (slow corner, APB `pwdata` to `pslverr`), +6.81 ns between flops, 27,732 cells, 6 SRAM macros, 0.51 mm² logic, 1.58 mm² macros | `make synth SYNTH_TOP=dmp_hsr_top` |
+| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset (15,048 checks, 0 errors over 1,080 cycles), `ready` at r + 1,026, `hsr_top_smoke` passes on the 32,612-cell netlist before its buffer trees are rebuilt | `make gates GATES_TOP=dmp_hsr_top` |
 
 The engine's layout is not signed off, so its release 1.0 is not marked. A
 first layout attempt (`make pnr PNR_TOP=dmp_hsr_top PNR_UTILIZATION=25
