@@ -62,7 +62,7 @@ unknown.
      - 2,524
      - 6
    * - ``dmp_tc_top``
-     - 185,131
+     - 184,515
      - 17,789
      - 12,986
      - 4
@@ -292,11 +292,12 @@ Results
        record and 92 register reads, 5 corrections within 0.5 ns of the
        wire, and 15 PTP frames each way decoded by tshark with no difference
 
-The figures come from one run of ``make gates`` for each top, and each run
-synthesized its own netlist. The ``dmp_hsr_top`` and ``dmp_top`` runs were
-made on the current RTL of those blocks. The ``dmp_tc_top`` run was repeated
-after the transparent-clock register fixes (``irq`` and the capture pop) and
-took 20 minutes with its synthesis.
+The figures come from one run of ``make gates`` for each top, each on the
+current RTL of its block. The ``dmp_top`` and ``dmp_hsr_top`` runs
+synthesized their own netlists. The ``dmp_tc_top`` run took the netlist of
+``make synth SYNTH_TOP=dmp_tc_top`` on the RTL with the register fixes
+(``irq`` and the capture pop) and the named corrector counter events, and it
+ran while four layouts shared the machine, which slowed the Verilator build.
 
 .. list-table::
    :header-rows: 1
@@ -312,8 +313,8 @@ took 20 minutes with its synthesis.
      - 3 min, within the run
      - 7 min 23 s
    * - ``dmp_tc_top``
-     - 13 min 8 s, before the run
-     - 22 min 25 s
+     - 9 min 40 s, ``make synth`` before the run
+     - 36 min 50 s
 
 Both checks run at zero delay on the netlist before placement, so they cover
 function and reset, not timing. The netlist has no clock tree and no hold

@@ -235,7 +235,7 @@ ports, MAC contract, formats, correction rules, registers and reset.
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 1 proved equivalent by eqy (`m081`), 1 waived as equivalent without a proof (`m069`) | `make mutants` (transparent-clock units) |
 | Corrector octets, beats, context and bound, capture drain | proved, a bounded proof with its depth | beat count, framing, octets outside the windows and the first-beat context of the correction stage proved without a bound (k-induction at depth 4) with free gaps and stalls, at frames of up to 24 beats (32 for the context). The hold bound to depth 21 with free gaps and stalls and 40 with a busy stream. Capture drain in order and without loss to depth 12 | `make formal` |
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.45 ns worst setup slack (slow corner, `rx_offset` into the receive stamper's `frame_delay_q`), +6.55 ns between flops, 95,464 cells with 17,789 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros | `make synth SYNTH_TOP=dmp_tc_top` |
-| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 2, the null abort beats taken by the MACs, `tc_top_smoke` passes | `make gates GATES_TOP=dmp_tc_top` |
+| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | 1,383 checks over 97 cycles without error, every control output known from two cycles after reset, `ready` at r + 2, the null abort beats taken by the MACs. `tc_top_smoke` passes with 17 frames equal to the model (5 corrected) and 0 tshark differences, on the netlist of `make synth` above | `make gates GATES_TOP=dmp_tc_top` |
 
 The engine is synthesized and timed but not laid out.
 
