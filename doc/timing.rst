@@ -600,7 +600,9 @@ estimated from the placement. The report gives the worst setup slack of each
 path group at both corners. It then sorts every flop and SRAM macro into its
 unit instance by the first level of its flattened name, finds the worst path
 from each unit into every other unit at each corner, and lists the unit pairs
-by their worst slack. The target fails on any negative setup slack.
+by their worst slack. A cell inside a generate block is named by the block
+and the instance in it (``g_port[0].u_rx_stamp``), because one block can hold
+several units. The target fails on any negative setup slack.
 
 The figures below are from the RTL with the registered scheduler token
 (L = 22). Global placement took about an hour with two threads on a loaded

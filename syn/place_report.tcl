@@ -24,13 +24,18 @@ if {$worst < 0} {
 }
 
 # Name the unit instance of a cell by the first level of its flattened name
+# A generate block can hold several units, such as the stamper and the
+# corrector of one port, so a cell inside one is named by its instance too.
 proc unit_of {name} {
   set name [string map {"\\" ""} $name]
-  set first [lindex [split $name "."] 0]
-  if {$first eq $name} {
+  set levels [split $name "."]
+  if {[llength $levels] == 1} {
     return "(top)"
   }
-  return $first
+  if {[string match "g_*" [lindex $levels 0]] && [llength $levels] > 2} {
+    return [join [lrange $levels 0 1] "."]
+  }
+  return [lindex $levels 0]
 }
 
 # Sort the flops and SRAM macros by unit
@@ -43,7 +48,7 @@ foreach cell $clocked {
 set units [lsort [array names unit_cells]]
 puts "place: [llength $clocked] flops and macros in [llength $units] units"
 foreach unit $units {
-  puts [format "place: unit %-24s %7d flops and macros" $unit [llength $unit_cells($unit)]]
+  puts [format "place: unit %-28s %7d flops and macros" $unit [llength $unit_cells($unit)]]
 }
 
 # Find the worst path from each unit to every other unit at each corner
@@ -76,7 +81,7 @@ foreach from_unit $units {
 
 # List every unit pair by its worst slack, the slow corner first
 puts "place: paths between units, worst setup slack in ns"
-puts [format "place: %-18s %-18s %8s %8s  %s" from to slow fast "worst path at the slow corner"]
+puts [format "place: %-24s %-24s %8s %8s  %s" from to slow fast "worst path at the slow corner"]
 set rows {}
 foreach key [array names pair_slack "* slow"] {
   lassign $key from_unit to_unit
@@ -87,7 +92,7 @@ foreach key [array names pair_slack "* slow"] {
 set negative 0
 foreach row [lsort -real -index 2 $rows] {
   lassign $row from_unit to_unit slow fast path
-  puts [format "place: %-18s %-18s %8.3f %8s  %s" $from_unit $to_unit $slow \
+  puts [format "place: %-24s %-24s %8.3f %8s  %s" $from_unit $to_unit $slow \
     [expr {$fast eq "none" ? $fast : [format %.3f $fast]}] $path]
   if {$slow < 0 || ($fast ne "none" && $fast < 0)} {
     incr negative
