@@ -370,6 +370,15 @@ east edge (match table).
      - 2
      - Met: 5,530 cells, every net routed, 0 DRC, +1.13 ns setup (the
        ``parser_sched_*`` outputs at the slow corner), +0.19 ns hold
+   * - ``dmp_frame_parser``
+     - 3
+     - Met with the tap input register: 5,543 cells after synthesis and
+       6,775 without fill, every net routed, 0 DRC, +1.13 ns setup (the
+       ``parser_sched_*`` outputs at the slow corner), +0.19 ns hold. The
+       tap inputs, which now end at the input register, have +6.63 ns at
+       the slow corner. Detailed routing ended with 0 violations after five
+       passes (3,300 after the first), and one antenna diode with the
+       routing that follows it kept it at 0
    * - ``dmp_slot_scheduler``
      - 1
      - Setup cannot be met. The S0 token is a multiplexer from the parser
