@@ -31,18 +31,20 @@ Targets and sign-off steps
   L = 22. The parsers now register their taps and ``tod_ns`` (L = 23), which
   ends these paths at the input register, but the whole design has not been
   placed again since.
-* The event queue layout misses setup by 0.17 ns after its two attempts on
-  the macro rows (``make pnr PNR_TOP=dmp_event_queue``). The first routed
-  globally without overflow, but detailed routing left 20,582 violations
-  after its first pass and was stopped. The second, with a band density of
-  0.4 and a quarter of every layer kept for the detailed router, is routed
-  with 0 DRC and +0.055 ns hold, but has -0.17 ns setup at the slow corner
-  from ``sup_queue_valid`` into ``stage_record_q``. That path has half the
-  period under the unit budget and carries about 2 ns of hold buffers,
-  because the minimum input delay of 0.3 ns leaves out the clock latency of
-  the driving flop in supervision. A minimum input delay that includes the
-  far end's clock latency, or a register on the supervision records at the
-  queue, would remove them.
+* The event queue layout is not signed off yet. Its fourth attempt (``make
+  pnr PNR_TOP=dmp_event_queue``) was routed with 0 DRC and +0.055 ns hold
+  but missed setup by 0.17 ns at the slow corner from ``sup_queue_valid``
+  into ``stage_record_q``. That path had half the period under the unit
+  budget and carried about 2 ns of hold buffers, because the minimum input
+  delay of 0.3 ns left out the clock latency of the driving flop in
+  supervision. The queue now registers the records at its input, so the
+  boundary is flop to flop and in the flop row of the budget, and a port
+  driven from supervision starts after supervision's own clock insertion
+  delay. The fifth attempt, on that RTL, had +0.03 ns setup on the
+  ``queue_regs_head`` outputs after global routing and its repair, and was
+  in detailed routing at the time of writing. The supervision layout on the
+  same RTL, which now has 2.25 ns for its record outputs, was in detailed
+  routing too.
 * The state stage needs a core utilization of 20 percent and a placement
   density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
   six SRAM macros. At the default of 40 percent global routing stopped on

@@ -353,7 +353,9 @@ attempt was laid out under an even split of every boundary, before the flop
 row of the budget existed, and a second under the budgets above. The third
 attempt of the match table and the event queue has the macro rows, and the
 fourth the routing capacity above (event queue) or the clock port on the
-east edge (match table).
+east edge (match table). The fifth attempt of the event queue and the last
+of supervision have the records registered at the queue's input and
+``sup_queue_*`` in the flop row, under the minimum input delay of 0.3 ns.
 
 .. list-table::
    :header-rows: 1
@@ -474,12 +476,28 @@ east edge (match table).
        hold buffers of about 2 ns in all, which the minimum input delay
        asks for because it leaves out the clock latency of the driving
        flop (0.97 ns at the capturing flop here)
+   * - ``dmp_event_queue``
+     - 5
+     - Not finished. Records registered at the input: +0.03 ns setup after
+       clock tree synthesis, and after global routing without overflow
+       (Metal3 at 51 percent) and its repair, +0.03 ns setup on the
+       ``queue_regs_head`` outputs at the slow corner with 24 hold buffers
+       added. The paths from ``sup_queue_*`` end at the input register and
+       are no longer among the tightest. Detailed routing had not ended at
+       the time of writing
    * - ``dmp_supervision``
      - 1
      - Not met, laid out for information before the state-stage boundary
        change: every net routed, 0 DRC, but -0.93 ns setup from ``tod_ns``
        through the sweeper compare to ``sup_rmw_flag_s5`` and -0.007 ns
        hold at a deadline SRAM input, both at the slow corner
+   * - ``dmp_supervision``
+     - on the registered records
+     - Not finished. With ``sup_queue_*`` in the flop row, the tightest
+       paths after the repair that follows global routing run from
+       ``tod_s8`` to the ``sup_queue_record`` outputs, +0.17 ns setup at the
+       slow corner, behind 1.29 ns of clock tree. Detailed routing had not
+       ended at the time of writing
    * - ``dmp_verdict``
      - 1
      - Met: every net routed, 0 DRC, +1.84 ns setup, +0.19 ns hold. The

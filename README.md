@@ -93,7 +93,7 @@ customer's figures.
 | Verdict stage layout at 80 MHz | routed, no DRC, no negative slack | +1.84 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_verdict` |
 | Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | 7,552 cells, +1.01 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_slot_scheduler` |
 | Match table layout at 80 MHz | routed, no DRC, no negative slack | 19,615 cells, +0.59 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_match_table` |
-| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not met by 0.17 ns: 21,207 cells without fill, every net routed, 0 DRC, +0.055 ns hold, but -0.17 ns setup at the slow corner from `sup_queue_valid` through hold buffers into the staging records. Earlier attempts stopped on congestion or in detailed routing | `make pnr PNR_TOP=dmp_event_queue` |
+| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not met yet. The fourth attempt was routed with 0 DRC and +0.055 ns hold but had -0.17 ns setup from `sup_queue_valid` into the staging records. The fifth, with the records registered at the queue's input, had +0.03 ns setup (the `queue_regs_head` outputs) after global routing and was in detailed routing at the time of writing | `make pnr PNR_TOP=dmp_event_queue` |
 
 Layout figures are with extracted parasitics at both corners. `make synth`
 times the netlist without wires. The whole design is past the size at which
@@ -105,13 +105,14 @@ period (`doc/timing.rst`, Unit boundaries).
 Release 1.0 is not marked. Its sign-off needs every unit routed with no DRC
 violation and no negative slack, and the whole design placed without negative
 setup slack. Every unit layout in the table above but the event queue now
-meets that. The event queue is
-routed with no DRC violation but misses setup by 0.17 ns on a supervision
-input that the unit budget fills with hold buffers. Before the parsers
-registered their taps, the whole design had -1.45 ns on a tap input after
-global placement alone, and +0.01 ns once the flow's resizing and setup
-repair had run. It has not been placed again with the input register.
-`doc/known_issues.rst` lists both with their fixes.
+meets that. The event queue's last finished layout missed setup by 0.17 ns
+on a supervision input that the unit budget filled with hold buffers. The
+queue now registers those records at its input, and its layout on that RTL
+is not finished yet. Before the parsers registered their taps, the whole
+design had -1.45 ns on a tap input after global placement alone, and
++0.01 ns once the flow's resizing and setup repair had run. It has not been
+placed again with the input register. `doc/known_issues.rst` lists both
+with their fixes.
 
 The state stage and supervision are laid out at 20 percent core utilization
 and a placement density of 0.45 (`PNR_UTILIZATION=20 PNR_DENSITY=0.45`) to
