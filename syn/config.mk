@@ -120,6 +120,22 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export FASTROUTE_TCL = $(DMP_ROOT)/syn/dmp_fastroute.tcl
 endif
 
+# Transparent-clock register block
+# Its first layout routed globally without overflow at the default density,
+# but the first detailed routing pass left 11,573 faults, nearly all Metal2
+# shorts and spacing among the pin accesses. Its cells are therefore spread at
+# a density of 0.45, and global routing keeps a quarter of each layer for the
+# detailed router (syn/dmp_fastroute.tcl). Hold repair also put a 0.58 ns
+# buffer on psel, which starts the combinational path to regs_queue_pop, and
+# left that path 0.06 ns after global routing. With a setup margin, hold
+# repair delays no path below 0.3 ns of setup slack, and setup repair aims
+# for that margin.
+ifeq ($(DMP_TOP),dmp_tc_regs)
+DMP_DENSITY_UNIT = 0.45
+export FASTROUTE_TCL = $(DMP_ROOT)/syn/dmp_fastroute.tcl
+export SETUP_SLACK_MARGIN = 0.3
+endif
+
 # Floorplan
 # The power ring needs a core of at least 100 um placed 20 um inside the die.
 # A unit with macro rows has its own die. Otherwise DMP_CORE, or the unit's
