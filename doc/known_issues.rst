@@ -166,8 +166,33 @@ Transparent-clock engine
 * Verilator counts no line point on a continuous assignment, so the line
   figure of ``rtl/tc/`` covers the procedural blocks only. A ``?:`` in an
   ``assign`` counts as a branch.
-* The engine is synthesized and timed (``make synth SYNTH_TOP=dmp_tc_top``)
-  but not laid out. Its layout is not yet part of its sign-off steps.
+* The whole engine misses setup by 0.09 ns after global placement alone
+  (``make pnr PNR_TOP=dmp_tc_top PNR_STAGE=3_3_place_gp``). The worst path
+  runs at the slow corner from ``pstrb[0]`` through the partial-write check
+  and the write-enable tree of the register block to
+  ``u_regs.regs_units_port_config[161]``, 9 logic gates and 3 placement
+  buffers at the gate sizes of synthesis. Carried on through the flow's
+  resizing, detailed placement and setup repair
+  (``PNR_STAGE=place_repair_timing``), the engine has +0.66 ns and nothing is
+  negative. Every one of the 79 unit pairs meets setup at both stages. Only
+  one global placement was run, and the RTL is unchanged. Capturing the
+  partial-write check with the select in the setup phase, when APB4 already
+  holds ``pstrb`` stable, would take it off the path without moving any
+  write by a cycle.
+* The whole engine is placed but not routed. It has about 106,600 cells after
+  placement, past the size at which the layout flow is run whole, so its
+  units are laid out one at a time.
+* The register block layout (``make pnr PNR_TOP=dmp_tc_regs``) is not
+  signed off after two attempts. The combinational path from the APB4 inputs
+  through the access checks to ``regs_queue_pop`` has 2.25 ns in the unit.
+  The first attempt had +0.06 ns setup after global routing with a 0.58 ns
+  hold buffer on ``psel``, and its detailed routing left 5,324 Metal2 shorts
+  and spacing faults after two passes and had not ended. The second, with a
+  placement density of 0.45, a quarter of every layer kept for the detailed
+  router and a setup margin of 0.3 ns, had -0.14 ns from ``pstrb[3]`` after
+  global routing. Capturing the partial-write check, the write flag and the
+  command bits in the setup phase would leave only ``psel`` and ``penable``
+  on the path.
 * The engine is large for its function: 17,789 flops and 1.86 mm² of logic
   before layout (``make synth SYNTH_TOP=dmp_tc_top``), about 0.13 mm² for each
   corrector. Most of it is the pipelined residence and correction arithmetic

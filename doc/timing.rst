@@ -784,3 +784,202 @@ Fixes
 
 ``make synth`` meets setup, and the whole design meets setup after placement
 and the flow's repair (see Whole design after placement).
+
+Transparent-clock engine
+------------------------
+
+The transparent-clock engine (``dmp_tc_top``) runs on the same clock and is
+timed at the same corners with the same ``syn/constraint.sdc``. Its ports
+toward the switch (the receive taps with ``rx_offset``, ``tod_ns``, the
+transmit streams with ``tx_out_offset``, the stamps, APB4 and ``irq``) have
+the switch budget of 30 percent. Every boundary between its units is split in
+half, except ``queue_regs_level`` and ``queue_regs_drop``. These carry the
+names of the flop row in Unit boundaries, and the capture queue assigns them
+from its own level and drop flops, so they are split 20 and 80 percent like
+the rest of that row.
+
+Synthesis
+~~~~~~~~~
+
+Measured by ``make synth SYNTH_TOP=dmp_tc_top`` on the RTL with the register
+fixes (``irq`` and the capture pop) and the corrector's counter events
+computed as named signals. The run took 9 minutes 40 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Value
+   * - Cells
+     - 95,464, of which 4 SRAM macros
+   * - Flops
+     - 17,789
+   * - Logic area
+     - 1,855,340 um²
+   * - Macro area
+     - 947,656 um²
+
+.. list-table:: Worst slack in ns
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Group
+     - Setup, slow
+     - Setup, fast
+     - Hold, slow
+     - Hold, fast
+   * - ``input``
+     - 3.45
+     - 4.38
+     - 0.37
+     - 0.33
+   * - ``output``
+     - 3.88
+     - 4.38
+     - 0.29
+     - 0.13
+   * - ``sram_read``
+     - 4.28
+     - 9.30
+     - 7.32
+     - 2.71
+   * - ``asynchronous``
+     - 10.77
+     - 11.63
+     - 1.24
+     - 0.52
+   * - ``core_clk``
+     - 6.55
+     - 9.84
+     - -0.40
+     - -0.15
+
+The tightest input path runs from ``rx_offset`` of port 0 into the stamper's
+``frame_delay_q``, the sum of the receive latency and the delimiter offset.
+Between flops it runs from the corrector's ``frame_sideband_q`` into
+``linked_low_q`` of the correction stage. The negative hold slack is at the
+address inputs of the capture queue's SRAM macros, driven straight from
+``write_address_q``, and the hold buffers of the layout flow fix it.
+
+Unit layouts
+~~~~~~~~~~~~
+
+``make pnr PNR_TOP=<unit>`` lays out a unit of the engine as it does a unit
+of Durant-MAP, and ``syn/pnr_report.tcl`` judges the routed result with
+extracted parasitics. The receive stamper, the register block and the step
+detector are listed here. The corrector and the capture queue are laid out
+separately.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Unit
+     - Attempt
+     - Result
+   * - ``dmp_tc_rx_stamp``
+     - 1
+     - Met: 2,282 cells, every net routed, 0 DRC, +3.32 ns setup
+       (``regs_units_rx_latency`` into ``frame_delay_q`` at the slow
+       corner), +0.19 ns hold (fast corner)
+   * - ``dmp_tc_step_detect``
+     - 1
+     - Met: 1,752 cells, every net routed, 0 DRC, +2.98 ns setup
+       (``regs_step_max`` into ``step_units_epoch_q`` at the slow corner),
+       +0.19 ns hold (fast corner)
+   * - ``dmp_tc_regs``
+     - 1
+     - Not finished. 12,656 cells, global routing without overflow and
+       +0.06 ns setup after its repair, from ``psel`` through a 0.58 ns hold
+       buffer and the access checks to ``regs_queue_pop``. Detailed routing
+       left 11,573 violations after its first pass and 5,324 after its
+       second, nearly all Metal2 shorts and spacing, and was still running
+       at the time of writing
+   * - ``dmp_tc_regs``
+     - 2
+     - Not met. Density of 0.45, a quarter of every layer kept for the
+       detailed router and a setup margin of 0.3 ns: no hold buffer on
+       ``psel``, but the spread cells lengthened the wires, and global
+       routing ended without overflow at -0.14 ns setup from ``pstrb[3]``
+       through the partial-write check to ``regs_queue_pop``, which the
+       repair could not remove. Detailed routing was still running at the
+       time of writing
+
+The path from the APB4 inputs through the access checks to
+``regs_queue_pop`` is combinational and has only 2.25 ns in the register
+block, because APB4 takes 30 percent of the period and the capture queue
+half of it. In the first layout the pins of ``psel`` and ``pstrb`` sit on
+the east edge and ``regs_queue_pop`` on the north edge, 250 to 300 um apart
+along each axis, and hold repair put a 0.58 ns buffer on ``psel`` for the
+flops that capture the access. The second layout
+(``syn/config.mk``) keeps that buffer off the path with a setup margin of
+0.3 ns and gives the detailed router more room, but the lower density cost
+more than the buffer saved. The path can be shortened in the RTL by
+capturing the partial-write check and the write flag with the select in the
+setup phase, when APB4 already holds ``pstrb``, ``pwrite`` and ``pwdata``
+stable. The strobe would then be ``psel`` and ``penable`` with registered
+terms, in the same access cycle. The same change takes the check off the
+write strobes that miss after global placement of the whole engine.
+
+Whole engine after placement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole engine, 106,654 cells and 4 SRAM macros after resizing, is placed
+as Durant-MAP is, with ``make pnr PNR_TOP=dmp_tc_top PNR_STAGE=3_3_place_gp``
+and ``make pnr PNR_TOP=dmp_tc_top PNR_STAGE=place_repair_timing``. The
+floorplan has a 9.05 mm² die, 32 percent used by cells and macros. Each
+stage was run on its own with two threads, and the second took about 1 hour
+45 minutes with its synthesis on a loaded machine.
+
+.. list-table:: Worst setup slack in ns
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Group
+     - Global placement, slow
+     - Global placement, fast
+     - After repair, slow
+     - After repair, fast
+   * - ``input``
+     - -0.09
+     - 2.98
+     - 0.66
+     - 3.00
+   * - ``output``
+     - 0.69
+     - 2.98
+     - 0.87
+     - 3.00
+   * - ``sram_read``
+     - 2.52
+     - 8.41
+     - 2.38
+     - 8.37
+   * - ``asynchronous``
+     - 2.61
+     - 7.94
+     - 2.57
+     - 7.95
+   * - ``core_clk``
+     - 3.32
+     - 8.22
+     - 3.34
+     - 8.22
+
+The report sorts the 17,797 flops and SRAM macros into 20 units, the stamper
+and the corrector of each port apart. Every one of the 79 unit pairs that have
+a path meets setup at both corners at both stages. The tightest is the reset
+release from ``u_reset_sync`` into the correctors, a recovery check (+2.61 ns
+after global placement, +2.57 ns after repair). Next come the receive
+latencies from ``u_regs`` into the stampers' ``frame_delay_q`` (+4.89 ns and
++4.91 ns).
+
+The global placement alone misses setup by 0.09 ns at the slow corner on
+the write strobes of the register block. The worst path runs from
+``pstrb[0]`` through 9 logic gates, the input buffer and 3 placement buffers
+to ``u_regs.regs_units_port_config[161]``. At synthesis sizes a ``nand4_1``
+in the strobe check drives 0.15 pF with a 2.7 ns slew, and two gates of the
+write-enable tree take 1.3 and 1.6 ns. The resizing and setup repair that
+follow bring the ``input`` group to +0.66 ns, where the worst path runs from
+``tod_ns[3]`` into ``u_step_detect.step_units_epoch_q[1]``.

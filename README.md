@@ -63,7 +63,7 @@ IEEE 1588 transparent-clock engine `dmp_tc_top`.
 | `make formal` | SymbiYosys proofs |
 | `make model` | Murphi models (needs the Debian package `rumur`) |
 | `make synth` | Yosys synthesis and OpenSTA timing at 80 MHz, slow and fast corners (`SYNTH_TOP=dmp_hsr_top` or `dmp_tc_top` for the companion blocks) |
-| `make pnr` | OpenROAD flow for one unit (`PNR_TOP`), or `dmp_top` through global placement (`PNR_STAGE=3_3_place_gp`) or on through the flow's repair after placement (`PNR_STAGE=place_repair_timing`) |
+| `make pnr` | OpenROAD flow for one unit (`PNR_TOP`), or `dmp_top` or `dmp_tc_top` through global placement (`PNR_STAGE=3_3_place_gp`) or on through the flow's repair after placement (`PNR_STAGE=place_repair_timing`) |
 | `make gates` | The synthesized netlist leaves reset from X in Icarus and passes `top_smoke` in Verilator (`GATES_TOP=dmp_hsr_top` or `dmp_tc_top` for the companion blocks, with `hsr_top_smoke` or `tc_top_smoke`) |
 
 `bash .ci/run` installs what it needs and runs lint, elab, test, mutants, coverage and formal.
@@ -237,8 +237,15 @@ ports, MAC contract, formats, correction rules, registers and reset.
 | Corrector octets, beats, context and bound, capture drain | proved, a bounded proof with its depth | beat count, framing, octets outside the windows and the first-beat context of the correction stage proved without a bound (k-induction at depth 4) with free gaps and stalls, at frames of up to 24 beats (32 for the context). The hold bound to depth 21 with free gaps and stalls and 40 with a busy stream. Capture drain in order and without loss to depth 12 | `make formal` |
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.45 ns worst setup slack (slow corner, `rx_offset` into the receive stamper's `frame_delay_q`), +6.55 ns between flops, 95,464 cells with 17,789 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros | `make synth SYNTH_TOP=dmp_tc_top` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | 1,383 checks over 97 cycles without error, every control output known from two cycles after reset, `ready` at r + 2, the null abort beats taken by the MACs. `tc_top_smoke` passes with 17 frames equal to the model (5 corrected) and 0 tshark differences, on the netlist of `make synth` above | `make gates GATES_TOP=dmp_tc_top` |
+| Receive stamper layout at 80 MHz | routed, no DRC, no negative slack | 2,282 cells, +3.32 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_rx_stamp` |
+| Register block layout at 80 MHz | routed, no DRC, no negative slack | not met. The first layout had +0.06 ns setup after global routing, from `psel` through a hold buffer and the access checks to `regs_queue_pop`, and its detailed routing left 5,324 violations after two passes and had not ended. The second, spread at a density of 0.45 with routing room and a setup margin, had -0.14 ns on the same path from `pstrb` after global routing | `make pnr PNR_TOP=dmp_tc_regs` | `make pnr PNR_TOP=dmp_tc_regs` |
+| Step detector layout at 80 MHz | routed, no DRC, no negative slack | 1,752 cells, +2.98 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_step_detect` |
+| Whole engine after placement | no negative setup slack, every unit pair met | not met by 0.09 ns after global placement alone: -0.09 ns from `pstrb` into the register block's port latency registers (synthesis gate sizes), every one of the 79 unit pairs met (worst +2.61 ns). After the flow's resizing, detailed placement and setup repair +0.66 ns worst setup (`tod_ns` into the step detector), all 79 unit pairs met (worst +2.57 ns) | `make pnr PNR_TOP=dmp_tc_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_tc_top PNR_STAGE=place_repair_timing` |
 
-The engine is synthesized and timed but not laid out.
+Layout figures are with extracted parasitics at both corners, and placement
+figures with wires estimated from the placement. The whole engine is placed
+but not routed. The corrector and the capture queue are laid out on their
+own and are not in this table yet.
 
 `make synth` and `make pnr` need OpenROAD-flow-scripts (`FLOW_HOME`) and the
 IHP SG13G2 PDK (`PDK_ROOT`). `make synth` runs the flow's own synthesis step
