@@ -297,7 +297,7 @@ current RTL of its block. The ``dmp_top`` and ``dmp_hsr_top`` runs
 synthesized their own netlists. The ``dmp_tc_top`` run took the netlist of
 ``make synth SYNTH_TOP=dmp_tc_top`` on the RTL with the register fixes
 (``irq`` and the capture pop) and the named corrector counter events, and it
-ran while four layouts shared the machine, which slowed the Verilator build.
+ran while several layouts shared the machine, which slowed the Verilator build.
 
 .. list-table::
    :header-rows: 1
