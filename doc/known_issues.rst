@@ -42,9 +42,9 @@ Targets and sign-off steps
   driven from supervision starts after supervision's own clock insertion
   delay. The fifth attempt, on that RTL, had +0.03 ns setup on the
   ``queue_regs_head`` outputs after global routing and its repair, and was
-  in detailed routing at the time of writing. The supervision layout on the
-  same RTL, which now has 2.25 ns for its record outputs, was in detailed
-  routing too.
+  in the third pass of detailed routing (4,957 violations after the second)
+  at the time of writing. The supervision layout on the same RTL, which now
+  has 2.25 ns for its record outputs, was in its second pass.
 * The state stage needs a core utilization of 20 percent and a placement
   density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
   six SRAM macros. At the default of 40 percent global routing stopped on

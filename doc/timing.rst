@@ -483,8 +483,9 @@ of supervision have the records registered at the queue's input and
        (Metal3 at 51 percent) and its repair, +0.03 ns setup on the
        ``queue_regs_head`` outputs at the slow corner with 24 hold buffers
        added. The paths from ``sup_queue_*`` end at the input register and
-       are no longer among the tightest. Detailed routing had not ended at
-       the time of writing
+       are no longer among the tightest. Detailed routing left 13,910
+       violations after its first pass and 4,957 after its second, and was
+       in its third pass at the time of writing
    * - ``dmp_supervision``
      - 1
      - Not met, laid out for information before the state-stage boundary
@@ -496,8 +497,9 @@ of supervision have the records registered at the queue's input and
      - Not finished. With ``sup_queue_*`` in the flop row, the tightest
        paths after the repair that follows global routing run from
        ``tod_s8`` to the ``sup_queue_record`` outputs, +0.17 ns setup at the
-       slow corner, behind 1.29 ns of clock tree. Detailed routing had not
-       ended at the time of writing
+       slow corner, behind 1.29 ns of clock tree. Detailed routing left
+       8,114 violations after its first pass and was in its second pass at
+       the time of writing
    * - ``dmp_verdict``
      - 1
      - Met: every net routed, 0 DRC, +1.84 ns setup, +0.19 ns hold. The

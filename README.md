@@ -93,7 +93,7 @@ customer's figures.
 | Verdict stage layout at 80 MHz | routed, no DRC, no negative slack | +1.84 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_verdict` |
 | Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | 7,552 cells, +1.01 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_slot_scheduler` |
 | Match table layout at 80 MHz | routed, no DRC, no negative slack | 19,615 cells, +0.59 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_match_table` |
-| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not met yet. The fourth attempt was routed with 0 DRC and +0.055 ns hold but had -0.17 ns setup from `sup_queue_valid` into the staging records. The fifth, with the records registered at the queue's input, had +0.03 ns setup (the `queue_regs_head` outputs) after global routing and was in detailed routing at the time of writing | `make pnr PNR_TOP=dmp_event_queue` |
+| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not met yet. The fourth attempt was routed with 0 DRC and +0.055 ns hold but had -0.17 ns setup from `sup_queue_valid` into the staging records. The fifth, with the records registered at the queue's input, had +0.03 ns setup (the `queue_regs_head` outputs) after global routing and was in the third pass of detailed routing (4,957 violations after the second) at the time of writing | `make pnr PNR_TOP=dmp_event_queue` |
 
 Layout figures are with extracted parasitics at both corners. `make synth`
 times the netlist without wires. The whole design is past the size at which
