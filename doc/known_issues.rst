@@ -193,6 +193,21 @@ Transparent-clock engine
   global routing. Capturing the partial-write check, the write flag and the
   command bits in the setup phase would leave only ``psel`` and ``penable``
   on the path.
+* The capture queue layout (``make pnr PNR_TOP=dmp_tc_capture_queue``) misses
+  sign-off by one DRC violation after two attempts on the macro rows. The
+  first stopped in hold repair at the flow's limit of a fifth of the
+  instances. The second, with that limit raised to half, routed globally
+  without overflow with +0.37 ns setup and +0.18 ns hold, but detailed
+  routing kept one Metal3 spacing fault between the ``clk`` pin and the
+  record pin one track beside it, because the clock's root net carries a
+  non-default rule that doubles its spacing. It was stopped, so there are no
+  figures with extracted parasitics. A stretch of the east edge kept for
+  ``clk`` alone, a few tracks clear of the other pins, would remove the
+  fault. That change has not been run.
+* The capture queue layout needs about 3,000 hold buffers, nearly one for
+  each record input, because the minimum input delay of a unit leaves out
+  the clock latency of the driving flop in the stamper or corrector. In the
+  engine both flops hang on one tree, so the buffers are not needed there.
 * The engine is large for its function: 17,789 flops and 1.86 mm² of logic
   before layout (``make synth SYNTH_TOP=dmp_tc_top``), about 0.13 mm² for each
   corrector. Most of it is the pipelined residence and correction arithmetic

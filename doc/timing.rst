@@ -601,6 +601,102 @@ found no stripe for a row left in the gap between two banks.
      - banks 0 and 1 below, 2 and 3 above, each a 512x64 and a 512x16
      - 419 um high
 
+Transparent-clock units
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The units of ``dmp_tc_top`` are laid out with the same target and the same
+budgets (``make pnr PNR_TOP=dmp_tc_<unit>``). No transparent-clock port is in
+the flop row. ``queue_regs_level`` and ``queue_regs_drop`` carry the names of
+two Durant-MAP ports of the row, so the capture queue and the register block
+give them the flop split as well, and the queue drives both straight from a
+flop. The corrector's stream ports face the switch in the engine, but in the
+unit they are named ``in_*`` and ``out_*``, so the unit holds them to the
+half split, which is stricter than the engine needs.
+
+The corrector has no macro and takes the default floorplan (40 percent core
+utilization, placement density 0.6). Its 1,123 ports fill 39 percent of the
+pin slots around its 600 um core at the default spacing, so its pins are not
+crowded.
+
+The capture queue keeps its records in three two-port 1024x32 macros and one
+1024x16 macro (``u_record_ram.u_tiles``), which have every pin on one long
+edge like the macros above. It takes the same rows: tiles 0 and 1 below the
+band, tile 2 and the 16-bit tile above it, every pin edge facing the band
+(``syn/dmp_tc_capture_queue_macros.tcl``). Its 1,804 ports are on the band's
+two sides at one track of spacing (``syn/dmp_tc_capture_queue_pins.tcl``).
+The records of the eight receive stampers enter on the west side. The
+records of the eight correctors, the register block's ports and the clock
+are on the east side, so the tree reaches the level and drop flops first.
+The band is placed at a density of 0.4, and global routing keeps a quarter of
+every layer (``syn/dmp_fastroute.tcl``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Unit
+     - Die
+     - Macro rows
+     - Logic band
+   * - ``dmp_tc_capture_queue``
+     - 1,472 x 1,499 um (2.21 mm²)
+     - two 1024x32 below, a 1024x32 and the 1024x16 above
+     - 603 um high
+
+Every one of the 1,664 record inputs of the queue feeds a holding flop
+straight from its port. The minimum input delay of 0.3 ns leaves out the
+clock latency of the driving flop, while the holding flops are 0.7 to 1.1 ns
+down the unit's clock tree, so nearly every input needs a hold buffer. The
+first attempt stopped in hold repair after clock tree synthesis at the
+flow's limit of a fifth of the instances, with 2,523 buffers inserted and
+-0.175 ns of hold slack left. ``syn/dmp_hold_repair.tcl`` raises that limit to half the
+instances for the repair after clock tree synthesis and after global routing.
+In the engine the stampers, the correctors and the queue hang on one tree,
+so these buffers are an artefact of the unit budget, as for the scheduler.
+
+The table gives the state of each unit with slack over both corners and
+extracted parasitics where it was routed. The command is ``make pnr
+PNR_TOP=<unit>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Unit
+     - Attempt
+     - Result
+   * - ``dmp_tc_corrector``
+     - 1
+     - Met: 10,137 cells without fill, every net routed, 0 DRC, +1.88 ns
+       setup (``in_tvalid`` into the correction arithmetic at the slow
+       corner) and +0.19 ns hold. Clock tree synthesis inserted 410 hold
+       buffers. Detailed routing ended after five passes (4,622 violations
+       after the first)
+   * - ``dmp_tc_capture_queue``
+     - 1
+     - Not met. Stopped in hold repair after clock tree synthesis at the
+       flow's buffer limit (2,523 inserted) with -0.175 ns of hold slack
+       left, on the record inputs into the holding flops. Setup after placement
+       was +1.58 ns (estimated wires, ideal clock)
+   * - ``dmp_tc_capture_queue``
+     - 2
+     - Not met, by one DRC violation. Hold repair limit raised: 2,806 hold
+       buffers after clock tree synthesis and 259 after global routing,
+       16,205 cells before fill, global routing without overflow (Metal3 at
+       52 percent), +0.37 ns setup (the ``queue_regs_level`` outputs at the
+       slow corner) and +0.18 ns hold after the repair that follows global
+       routing. Detailed routing left 5,907 violations after its first pass
+       and 10 after its fourth, and from its seventh pass one Metal3 spacing
+       fault between the ``clk`` pin and the neighbouring record pin on the
+       east edge. It was stopped in its seventeenth pass, so there are no
+       figures with extracted parasitics
+
+The clock tree gives the ``clk`` net from the port to the root buffer a
+non-default rule that doubles its spacing to 0.42 um, and the pins of the
+queue are one track apart, 0.28 um between neighbours. The router cannot move a pin, so
+the fault stays. Giving ``clk`` a stretch of the east edge of its own, a few
+tracks clear of the record pins, would remove it. This has not been run.
+
 Whole design after placement
 ----------------------------
 

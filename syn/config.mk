@@ -86,8 +86,8 @@ export IO_CONSTRAINTS = $(DMP_ROOT)/syn/dmp_tc_capture_queue_pins.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TAPCELL_TCL = $(DMP_ROOT)/syn/dmp_macro_rows_tapcell.tcl
 # Each of the 1,664 record inputs feeds a holding flop straight from its port,
-# and the first layout stopped in hold repair at the flow's limit of 2,521
-# buffers. The same placement needs about 2,800.
+# and the first layout stopped in hold repair at the flow's limit of a fifth
+# of the instances. The same placement needs about 2,800 buffers.
 export PRE_CTS_TCL = $(DMP_ROOT)/syn/dmp_hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(DMP_ROOT)/syn/dmp_hold_repair.tcl
 endif

@@ -241,11 +241,13 @@ ports, MAC contract, formats, correction rules, registers and reset.
 | Register block layout at 80 MHz | routed, no DRC, no negative slack | not met. The first layout had +0.06 ns setup after global routing, from `psel` through a hold buffer and the access checks to `regs_queue_pop`, and its detailed routing left 5,324 violations after two passes and had not ended. The second, spread at a density of 0.45 with routing room and a setup margin, had -0.14 ns on the same path from `pstrb` after global routing | `make pnr PNR_TOP=dmp_tc_regs` | `make pnr PNR_TOP=dmp_tc_regs` |
 | Step detector layout at 80 MHz | routed, no DRC, no negative slack | 1,752 cells, +2.98 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_step_detect` |
 | Whole engine after placement | no negative setup slack, every unit pair met | not met by 0.09 ns after global placement alone: -0.09 ns from `pstrb` into the register block's port latency registers (synthesis gate sizes), every one of the 79 unit pairs met (worst +2.61 ns). After the flow's resizing, detailed placement and setup repair +0.66 ns worst setup (`tod_ns` into the step detector), all 79 unit pairs met (worst +2.57 ns) | `make pnr PNR_TOP=dmp_tc_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_tc_top PNR_STAGE=place_repair_timing` |
+| Corrector layout at 80 MHz | routed, no DRC, no negative slack | 10,137 cells, +1.88 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_corrector` |
+| Capture queue layout at 80 MHz | routed, no DRC, no negative slack | not met by one DRC violation: 16,205 cells before fill, global routing without overflow, +0.37 ns setup and +0.18 ns hold after global routing (estimated wires), detailed routing stopped with one Metal3 spacing fault between the `clk` pin and its neighbour, so no figures with extracted parasitics | `make pnr PNR_TOP=dmp_tc_capture_queue` |
 
 Layout figures are with extracted parasitics at both corners, and placement
 figures with wires estimated from the placement. The whole engine is placed
-but not routed. The corrector and the capture queue are laid out on their
-own and are not in this table yet.
+but not routed. Its units are laid out one at a time under the same budgets
+as the Durant-MAP units (`doc/timing.rst`, Transparent-clock units).
 
 `make synth` and `make pnr` need OpenROAD-flow-scripts (`FLOW_HOME`) and the
 IHP SG13G2 PDK (`PDK_ROOT`). `make synth` runs the flow's own synthesis step
