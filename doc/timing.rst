@@ -232,10 +232,9 @@ Results
 -------
 
 Measured by ``make synth`` on the full design at 80 MHz, on the RTL with the
-registered scheduler token. The cell count and the areas are those of the
-timed netlist, after the buffer trees are rebuilt. The netlist has about
-6,200 cells fewer than before the change, which removed the 2,512 flops of
-the scheduler's descriptor copy.
+registered taps and the registered supervision records (L = 23). The cell
+count and the areas are those of the timed netlist, after the buffer trees
+are rebuilt.
 
 .. list-table::
    :header-rows: 1
@@ -244,9 +243,9 @@ the scheduler's descriptor copy.
    * - Quantity
      - Value
    * - Cells
-     - 100,776, of which 22 SRAM macros
+     - 102,084, of which 22 SRAM macros
    * - Logic area
-     - 1,921,502 um²
+     - 1,971,604 um²
    * - Macro area
      - 3,238,840 um²
 
@@ -260,13 +259,13 @@ the scheduler's descriptor copy.
      - Hold, slow
      - Hold, fast
    * - ``input``
-     - 2.50
-     - 4.35
+     - 2.79
+     - 4.37
      - 0.37
      - 0.33
    * - ``output``
-     - 3.80
-     - 4.35
+     - 3.84
+     - 4.37
      - 0.29
      - 0.13
    * - ``sram_read``
@@ -280,8 +279,8 @@ the scheduler's descriptor copy.
      - 1.00
      - 0.42
    * - ``core_clk``
-     - 4.40
-     - 8.94
+     - 4.76
+     - 9.12
      - -0.59
      - -0.22
 
@@ -298,13 +297,13 @@ group.
      - Logic
      - Slack (ns)
    * - ``input``
-     - ``tap_tdata`` to the walker's ``walker_parser_nds_com``
-     - BER walker field decode
-     - 2.50
+     - ``tod_ns`` to the head age of the QUEUE_AGE interrupt source
+     - Split subtraction of the head timestamp
+     - 2.79
    * - ``output``
      - ``pwdata`` to ``pslverr``
      - APB access checks
-     - 3.80
+     - 3.84
    * - ``sram_read``
      - Deadline macro to ``u_supervision.sweep_read_word_sw2``
      - Macro clock-to-output, no logic
@@ -312,11 +311,12 @@ group.
    * - ``core_clk``
      - Walker ``walker_parser_dst_mac`` to parser ``parser_sched_desc_p2``
      - Bucket hashes of the key
-     - 4.40
+     - 4.76
 
-The run before the scheduler change had 106,990 cells, 2,080,405 um² of
-logic and +2.43 ns of worst setup slack, on ``tod_ns`` into the head age of
-the QUEUE_AGE interrupt source.
+The taps now end at the parser's input register, so ``tap_tdata`` is no
+longer among the tightest input paths. Before the two registers the run had
+100,776 cells, 1,921,502 um² of logic and +2.50 ns of worst setup slack, on
+``tap_tdata`` into the BER walker.
 
 The negative hold slack of ``core_clk`` is at the data inputs of the SRAM
 macros, which need 0.85 ns of hold at the slow corner and 0.33 ns at the

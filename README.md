@@ -83,7 +83,7 @@ customer's figures.
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 2 waived as equivalent (two rows whose lines the state-stage change removed were replaced by two new draws) | `make mutants` |
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
 | Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
-| Whole design at 80 MHz, before layout | no negative setup slack | +2.50 ns worst setup slack (slow corner), 100,776 cells, 22 SRAM macros, 1.92 mm² logic, 3.24 mm² macros | `make synth` |
+| Whole design at 80 MHz, before layout | no negative setup slack | +2.79 ns worst setup slack (slow corner, `tod_ns` into the QUEUE_AGE head age), 102,084 cells, 22 SRAM macros, 1.97 mm² logic, 3.24 mm² macros | `make synth` |
 | Whole design after placement | no negative setup slack | RTL before the tap input register (L of 22 cycles), not placed again since: after global placement alone -1.45 ns on `tap_tdata` into a BER walker (synthesis gate sizes), every one of the 73 unit pairs met (worst +0.94 ns). After the flow's resizing, detailed placement and setup repair +0.01 ns worst setup (same input path), all 73 unit pairs met (worst +1.70 ns) | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_top PNR_STAGE=place_repair_timing` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes with L of 22 cycles (RTL with the registered scheduler token) | `make gates` |
 | Frame parser layout at 80 MHz | routed, no DRC, no negative slack | with the tap input register: 5,543 cells after synthesis (6,775 without fill), +1.13 ns setup (outputs, slow corner), +6.63 ns on the tap inputs, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
