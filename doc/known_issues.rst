@@ -190,7 +190,8 @@ Transparent-clock engine
   and spacing faults after two passes and had not ended. The second, with a
   placement density of 0.45, a quarter of every layer kept for the detailed
   router and a setup margin of 0.3 ns, had -0.14 ns from ``pstrb[3]`` after
-  global routing. Capturing the partial-write check, the write flag and the
+  global routing, and its detailed routing left 8,323 faults after its first
+  pass. Capturing the partial-write check, the write flag and the
   command bits in the setup phase would leave only ``psel`` and ``penable``
   on the path.
 * The capture queue layout (``make pnr PNR_TOP=dmp_tc_capture_queue``) misses

@@ -992,8 +992,8 @@ separately.
        +0.06 ns setup after its repair, from ``psel`` through a 0.58 ns hold
        buffer and the access checks to ``regs_queue_pop``. Detailed routing
        left 11,573 violations after its first pass and 5,324 after its
-       second, nearly all Metal2 shorts and spacing, and was still running
-       at the time of writing
+       second, nearly all Metal2 shorts and spacing, and still had 5,343
+       halfway through its third pass at the time of writing
    * - ``dmp_tc_regs``
      - 2
      - Not met. Density of 0.45, a quarter of every layer kept for the
@@ -1001,8 +1001,8 @@ separately.
        ``psel``, but the spread cells lengthened the wires, and global
        routing ended without overflow at -0.14 ns setup from ``pstrb[3]``
        through the partial-write check to ``regs_queue_pop``, which the
-       repair could not remove. Detailed routing was still running at the
-       time of writing
+       repair could not remove. Detailed routing left 8,323 violations
+       after its first pass and was still running at the time of writing
 
 The path from the APB4 inputs through the access checks to
 ``regs_queue_pop`` is combinational and has only 2.25 ns in the register

@@ -238,7 +238,7 @@ ports, MAC contract, formats, correction rules, registers and reset.
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.45 ns worst setup slack (slow corner, `rx_offset` into the receive stamper's `frame_delay_q`), +6.55 ns between flops, 95,464 cells with 17,789 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros | `make synth SYNTH_TOP=dmp_tc_top` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | 1,383 checks over 97 cycles without error, every control output known from two cycles after reset, `ready` at r + 2, the null abort beats taken by the MACs. `tc_top_smoke` passes with 17 frames equal to the model (5 corrected) and 0 tshark differences, on the netlist of `make synth` above | `make gates GATES_TOP=dmp_tc_top` |
 | Receive stamper layout at 80 MHz | routed, no DRC, no negative slack | 2,282 cells, +3.32 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_rx_stamp` |
-| Register block layout at 80 MHz | routed, no DRC, no negative slack | not met. The first layout had +0.06 ns setup after global routing, from `psel` through a hold buffer and the access checks to `regs_queue_pop`, and its detailed routing left 5,324 violations after two passes and had not ended. The second, spread at a density of 0.45 with routing room and a setup margin, had -0.14 ns on the same path from `pstrb` after global routing | `make pnr PNR_TOP=dmp_tc_regs` | `make pnr PNR_TOP=dmp_tc_regs` |
+| Register block layout at 80 MHz | routed, no DRC, no negative slack | not met. The first layout had +0.06 ns setup after global routing, from `psel` through a hold buffer and the access checks to `regs_queue_pop`, and its detailed routing left 5,324 violations after two passes and had not ended. The second, spread at a density of 0.45 with routing room and a setup margin, had -0.14 ns on the same path from `pstrb` after global routing and 8,323 violations after its first detailed routing pass | `make pnr PNR_TOP=dmp_tc_regs` | `make pnr PNR_TOP=dmp_tc_regs` |
 | Step detector layout at 80 MHz | routed, no DRC, no negative slack | 1,752 cells, +2.98 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_step_detect` |
 | Whole engine after placement | no negative setup slack, every unit pair met | not met by 0.09 ns after global placement alone: -0.09 ns from `pstrb` into the register block's port latency registers (synthesis gate sizes), every one of the 79 unit pairs met (worst +2.61 ns). After the flow's resizing, detailed placement and setup repair +0.66 ns worst setup (`tod_ns` into the step detector), all 79 unit pairs met (worst +2.57 ns) | `make pnr PNR_TOP=dmp_tc_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_tc_top PNR_STAGE=place_repair_timing` |
 | Corrector layout at 80 MHz | routed, no DRC, no negative slack | 10,137 cells, +1.88 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_corrector` |
