@@ -75,10 +75,10 @@ customer's figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Verdict latency L after tlast | 24 cycles or less, no variation | 23 cycles, variation 0, over 5,768 frames with all 8 ports at line rate with 64-octet frames and at the 9-cycle tap rule. The test itself fails until the reference model expects 23 cycles | `make test` (`top/top_line_rate`) |
-| Table command latency at the tap-rule limit | | 14 to 20 cycles (polled) | `make test` (`top/top_line_rate`) |
-| Alarm lateness after T + TAL, 1,024 subscriptions lapsing together | never early, at most 15 us late | never early (alarm_early=0), at most 13.55 us late, no record dropped | `make test` (`corner/corner_storm`) |
-| Record timestamps against the model | equal to the cycle | 0 mismatches in 6,714 records, never decreasing | `make test` (`corner/corner_timestamps`) |
+| Verdict latency L after tlast | 24 cycles or less, no variation | 23 cycles, variation 0, over 960 frames with all 8 ports at line rate with 64-octet frames and 4,800 frames at the 9-cycle tap rule | `make test` (`top/top_line_rate`) |
+| Table command latency at the tap-rule limit | | 12 to 20 cycles (polled) | `make test` (`top/top_line_rate`) |
+| Alarm lateness after T + TAL, 1,024 subscriptions lapsing together | never early, at most 15 us late | never early (alarm_early=0), at most 13.55 us late, no record dropped, 2,048 records | `make test` (`corner/corner_storm`) |
+| Record timestamps against the model | equal to the cycle | 0 mismatches in 6,638 records, never decreasing | `make test` (`corner/corner_timestamps`) |
 | RTL line and branch coverage of each block, cover points | 90%, every cover point | Durant-MAP 99.2% of lines (1,396 of 1,407) and 100% of branches, 286 of 286 cover points, no exclusion | `make coverage` |
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 2 waived as equivalent (two rows whose lines the state-stage change removed were replaced by two new draws) | `make mutants` |
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
