@@ -6,7 +6,9 @@ and who had only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
 against the requirements added two cases (rows 10 and 11), the queue design
 added row 12, the unit layouts added rows 13 and 15 and the placement of
-the whole design added row 14. Every fix below is part of
+the whole design added row 14. The two input registers of rows 14 and 15
+were reviewed in the same way, which added rows 16 and 17. Every fix below
+is part of
 the specification in :doc:`interface`.
 
 The last column names the test or run that covers the case. A name in the
@@ -159,3 +161,28 @@ form ``bench/test`` is a line of the regression that ``make test`` runs.
      - ``corner/corner_host_queue_timing``, ``corner/corner_timestamps``,
        ``corner/corner_storm``, ``corner/corner_queue_overflow`` and
        ``make pnr PNR_TOP=dmp_event_queue``
+   * - 16
+     - A frame could be accepted across the rise of ``ready``. With the taps
+       registered, a first beat presented in cycle r - 1, while ``ready`` is
+       still low, reaches the parser in cycle r, when ``ready`` is high. A
+       parser that judged the beat by the current ``ready`` would parse the
+       frame and give it a verdict, which the acceptance rule forbids.
+     - Medium
+     - The ready level goes through the input register with the tap
+       signals, so each beat is judged by the ``ready`` of its own tap
+       cycle.
+     - ``top/top_reset_held_beats``, which starts frames in the cycle before
+       ``ready`` rises and in the cycle in which it rises
+   * - 17
+     - The registered records met host pops without a rule. A record raised
+       in cycle r reaches the queue one cycle later than before, so a queue
+       that is full in r and popped in r + 1 could either keep or drop it,
+       and ``QUEUE_LEVEL``, ``QUEUE_OVERFLOW``, ``QUEUE_DROP_COUNT`` and the
+       level interrupt could move in either of two cycles.
+     - Medium
+     - The specification gives the exact cycle of each step for a record
+       raised in r: kept or dropped in r + 4 against the pops up to r + 3,
+       counted in ``QUEUE_DROP_COUNT`` from r + 5, and in ``QUEUE_LEVEL``, at
+       the head and in ``QUEUE_OVERFLOW`` from r + 6.
+     - ``corner/corner_queue_entry``, which checks both sides of each step
+       with the queue empty and full
