@@ -89,21 +89,23 @@ Weaknesses
 HSR/PRP engine
 --------------
 
-* The layout of the whole HSR/PRP engine (``make pnr PNR_TOP=dmp_hsr_top
-  PNR_UTILIZATION=25 PNR_DENSITY=0.5``) is not signed off. The first attempt,
-  on the RTL before the sweeper and verdict changes, placed the six macros
-  with the flow's macro placer, met setup after clock tree synthesis and
-  routed globally without overflow (4 percent of the routing resources used)
-  with -0.06 ns of setup slack at the slow corner. Detailed routing then left
-  37,209 violations after its first pass, nearly all Metal2 shorts and
-  spacing, and was stopped unfinished. The second attempt, on the current
-  RTL with the same settings, routed globally without overflow with +0.57 ns
-  of setup slack, and its detailed routing was stopped unfinished in its
-  first pass. The match table and event queue
-  layouts met the same kind of failure and routed globally only once their
-  macros were placed in rows facing one logic band with the power grid
-  reaching every row, and that placement is the fix to carry over. Release
-  1.0 of the engine is not marked for this reason.
+* The layout of the whole HSR/PRP engine (``make pnr PNR_TOP=dmp_hsr_top``)
+  is not signed off, and release 1.0 of the engine is not marked for this
+  reason. Two attempts with the flow's macro placer (``PNR_UTILIZATION=25
+  PNR_DENSITY=0.5``) routed globally without overflow and were stopped in
+  detailed routing, the first with 37,209 violations after its first pass,
+  nearly all Metal2 shorts and spacing. The third attempt has the macro-row
+  floorplan of the match table, a band density of 0.4 and a quarter of
+  every layer kept for the detailed router. It routed globally without
+  overflow with +0.44 ns setup and +0.20 ns hold after its repair, and its
+  detailed routing fell from 18,639 violations after the first pass to
+  7,396 and 6,387 after the next two, nearly all Metal2 spacing faults and
+  shorts among the cells. It had not ended at the deadline, so the routed
+  result is not judged. Global routing leaves Metal4 nearly empty (1 percent
+  of it used, against 21 percent of Metal2), so the detailed router lays
+  793 mm of wire on Metal2 among the cells' pin accesses and 47 mm on
+  Metal4. A larger global routing adjustment on Metal2, which would move
+  long vertical wires up to Metal4, is the next thing to try.
 * The age stamp wrap is simulated at stamp units of 8 and 16 cycles
   (benches ``hsr_table_wrap`` and ``hsr_top_wrap``), not at the default of
   4,096 cycles, whose wrap takes 268 million cycles.

@@ -835,6 +835,107 @@ Synthesis drops the instance path of the ``reason_q`` flops in each parser's
 walker, so the report lists them under ``(top)``, and those pairs are paths
 inside one parser.
 
+HSR/PRP engine layout
+---------------------
+
+The HSR/PRP engine is small enough to be laid out whole, with every port of
+``dmp_hsr_top`` under the switch budget of 30 percent. Its six
+``RM_IHPSG13_1P_1024x64`` table macros (784.48 x 336.46 um each, 1.58 mm²
+together) have the same pin edge as the macros of the match table, with
+every signal pin on one long edge on Metal2.
+
+Floorplan
+~~~~~~~~~
+
+You lay the engine out with ``make pnr PNR_TOP=dmp_hsr_top``, which takes
+no options. ``syn/config.mk`` gives the engine its own die and takes three
+files:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``syn/dmp_hsr_top_macros.tcl``
+     - Tiles 0 to 2 of the table RAM in one row below the logic band,
+       mirrored (``MX``), and tiles 3 to 5 in one row above it (``R0``), so
+       that every pin edge faces the band. Neighbouring macros are 20 um
+       apart, and each tile sits opposite the tile three above or below it.
+   * - ``syn/dmp_hsr_top_pins.tcl``
+     - The taps, ``clk``, ``rst_n``, ``ready``, ``irq`` and APB on the west
+       edge of the band, beside the parsers and the register block, and
+       every ``verdict_*`` output on the east edge
+   * - ``syn/dmp_macro_rows_tapcell.tcl``
+     - Rows cut back to the whole 20 um macro halo, so that no row is left
+       without a power stripe
+   * - ``syn/dmp_fastroute.tcl``
+     - A quarter of every routing layer kept for the detailed router
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Quantity
+     - Value
+   * - Die
+     - 2,475 x 1,530 um (3.79 mm²), core 20 um inside it
+   * - Logic band
+     - 192 rows from y 400.68 to 1126.44 um, 726 x 2,435 um (1.77 mm²)
+   * - Placement density
+     - 0.4
+   * - Cells after global routing
+     - 0.54 mm², 31 percent of the band (59 percent of the core with the
+       macros)
+
+The band is sized so that the cells fill about 30 percent of it at the
+density of 0.4 that routed the event queue's band without a violation. A
+lower band would crowd the cells. A higher one would lengthen the clock
+tree, which already reaches the flops about 1.5 ns after the clock port at
+the slow corner, and so lengthen the hold buffers at the inputs.
+
+The power grid of ``syn/pdn.tcl`` covers every macro. Its default macro grid
+lays Metal5 stripes at a pitch of 15 um over each macro and joins them to the
+Metal4 pins of ``VDD!``, ``VDDARRAY!`` and ``VSS!``, and to the TopMetal1
+stripes of the core grid. The floorplan step inserts one such grid for each
+of the six tiles. The ``VDD!`` pins cover only the 39 um of a macro next to
+its pin edge, and at least two stripes cross them.
+
+The two earlier attempts, with the flow's macro placer at 25 percent core
+utilization and a density of 0.5, routed globally without overflow and then
+left tens of thousands of Metal2 shorts and spacing faults in detailed
+routing (37,209 after the first pass of the first attempt). The match table
+and the event queue also failed with the flow's macro placer, and this
+floorplan carries over what routed them.
+
+Results
+~~~~~~~
+
+Earlier attempts 1 and 2 are described above. Attempt 3 is the first on the
+macro rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Attempt
+     - Result
+   * - 3
+     - Not finished. 32,520 cells after global routing, with 718 hold
+       buffers inserted. Global routing without overflow (Metal3 at 41 percent,
+       Metal2 at 21 percent, Metal4 at 1 percent), +0.44 ns setup and
+       +0.20 ns hold after its repair (estimated wires). Detailed routing
+       left 18,639 violations after its first pass, 7,396 after its second
+       and 6,387 after its third, nearly all Metal2 spacing faults and
+       shorts, and was still routing at the deadline
+
+The tightest path is the APB error response, from ``pwdata`` through the
+access checks to ``pslverr``. It has 4.75 ns between the two switch budgets
+and carries about 1.75 ns of hold buffers at the slow corner, because the
+clock reaches the register flops that ``pwdata`` also feeds about 1.5 ns
+after the clock port, while the port's minimum input delay is 0.3 ns. It had +0.09 ns setup after clock tree
+synthesis and +0.44 ns after the repair that follows global routing.
+
 Fixes
 -----
 
