@@ -95,7 +95,7 @@ endif
 # The HSR/PRP engine's first two layouts, with the flow's macro placer, routed
 # globally and then left tens of thousands of Metal2 shorts and spacing faults
 # in detailed routing. Its six table macros take the match table's rows, and
-# its band is 731 um high, so that the cells fill about 30 percent of it at a
+# its band is 726 um high, so that the cells fill about 30 percent of it at a
 # density of 0.4.
 ifeq ($(DMP_TOP),dmp_hsr_top)
 DMP_DIE_AREA = 0 0 2475 1530
