@@ -98,14 +98,12 @@ HSR/PRP engine
   floorplan of the match table, a band density of 0.4 and a quarter of
   every layer kept for the detailed router. It routed globally without
   overflow with +0.44 ns setup and +0.20 ns hold after its repair, and its
-  detailed routing fell from 18,639 violations after the first pass to
-  7,396 and 6,387 after the next two, nearly all Metal2 spacing faults and
-  shorts among the cells. It had not ended at the deadline, so the routed
-  result is not judged. Global routing leaves Metal4 nearly empty (1 percent
-  of it used, against 21 percent of Metal2), so the detailed router lays
-  793 mm of wire on Metal2 among the cells' pin accesses and 47 mm on
-  Metal4. A larger global routing adjustment on Metal2, which would move
-  long vertical wires up to Metal4, is the next thing to try.
+  detailed routing ended with 0 violations after five passes (18,639 after
+  the first, nearly all Metal2 spacing faults and shorts). Antenna repair,
+  extraction and the sign-off check had not run at the deadline, so the
+  routed result is not judged. Its tightest path, ``pwdata`` to
+  ``pslverr`` through about 1.75 ns of hold buffers, had +0.44 ns of setup
+  slack with estimated wires.
 * The age stamp wrap is simulated at stamp units of 8 and 16 cycles
   (benches ``hsr_table_wrap`` and ``hsr_top_wrap``), not at the default of
   4,096 cycles, whose wrap takes 268 million cycles.

@@ -925,9 +925,10 @@ macro rows.
        buffers inserted. Global routing without overflow (Metal3 at 41 percent,
        Metal2 at 21 percent, Metal4 at 1 percent), +0.44 ns setup and
        +0.20 ns hold after its repair (estimated wires). Detailed routing
-       left 18,639 violations after its first pass, 7,396 after its second
-       and 6,387 after its third, nearly all Metal2 spacing faults and
-       shorts, and was still routing at the deadline
+       left 18,639 violations after its first pass, nearly all Metal2
+       spacing faults and shorts, then 7,396, 6,387 and 389, and ended with
+       0 after its fifth pass. Antenna repair, extraction and the sign-off
+       check had not run at the deadline
 
 The tightest path is the APB error response, from ``pwdata`` through the
 access checks to ``pslverr``. It has 4.75 ns between the two switch budgets
