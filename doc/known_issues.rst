@@ -99,9 +99,9 @@ HSR/PRP engine
   every layer kept for the detailed router. It routed globally without
   overflow with +0.44 ns setup and +0.20 ns hold after its repair, and its
   detailed routing ended with 0 violations after five passes (18,639 after
-  the first, nearly all Metal2 spacing faults and shorts). Antenna repair,
-  extraction and the sign-off check had not run at the deadline, so the
-  routed result is not judged. Its tightest path, ``pwdata`` to
+  the first, nearly all Metal2 spacing faults and shorts). The run was then
+  ended in antenna repair, before it wrote its routed result, so extraction
+  and the sign-off check were not reached and the layout is not judged. Its tightest path, ``pwdata`` to
   ``pslverr`` through about 1.75 ns of hold buffers, had +0.44 ns of setup
   slack with estimated wires.
 * The age stamp wrap is simulated at stamp units of 8 and 16 cycles

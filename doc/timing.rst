@@ -928,7 +928,8 @@ macro rows.
        left 18,639 violations after its first pass, nearly all Metal2
        spacing faults and shorts, then 7,396, 6,387 and 389, and ended with
        0 after its fifth pass. Antenna repair, extraction and the sign-off
-       check had not run at the deadline
+       check were not reached, because the run was ended in antenna
+       repair before it wrote its routed result
 
 The tightest path is the APB error response, from ``pwdata`` through the
 access checks to ``pslverr``. It has 4.75 ns between the two switch budgets

@@ -173,7 +173,7 @@ table rules, ordering, registers and reset.
 | Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 7.7 and 4.0 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.38 ns worst setup slack (slow corner, APB `pwdata` to `pslverr`), +6.81 ns between flops, 27,732 cells, 6 SRAM macros, 0.51 mm² logic, 1.58 mm² macros | `make synth SYNTH_TOP=dmp_hsr_top` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset (15,048 checks, 0 errors over 1,080 cycles), `ready` at r + 1,026, `hsr_top_smoke` passes on the 32,612-cell netlist before its buffer trees are rebuilt | `make gates GATES_TOP=dmp_hsr_top` |
-| Whole engine layout at 80 MHz | routed, no DRC, no negative slack | not finished: macro rows, 32,520 cells, global routing without overflow, +0.44 ns setup and +0.20 ns hold after its repair (estimated wires), detailed routing ended with 0 violations after five passes (18,639 after its first). Antenna repair, extraction and the sign-off check had not run at the deadline | `make pnr PNR_TOP=dmp_hsr_top` |
+| Whole engine layout at 80 MHz | routed, no DRC, no negative slack | not finished: macro rows, 32,520 cells, global routing without overflow, +0.44 ns setup and +0.20 ns hold after its repair (estimated wires), detailed routing ended with 0 violations after five passes (18,639 after its first). The run was ended in antenna repair, before it wrote its routed result, so extraction and the sign-off check were not reached | `make pnr PNR_TOP=dmp_hsr_top` |
 
 The engine's layout is not signed off, so its release 1.0 is not marked.
 Two attempts with the flow's macro placer (`make pnr PNR_TOP=dmp_hsr_top
@@ -184,8 +184,9 @@ table macros below and three above one logic band at a density of 0.4
 (Timing, HSR/PRP engine layout), and `make pnr PNR_TOP=dmp_hsr_top` takes
 no options. Its first layout on these rows routed globally without overflow
 and ended detailed routing with 0 violations, but the steps after it and the
-sign-off check with extracted parasitics had not run at the deadline, as
-Known issues lists.
+sign-off check with extracted parasitics were not reached. The run was
+ended in antenna repair, before it wrote its routed result, as Known issues
+lists.
 
 ## Transparent-clock engine
 
