@@ -42,9 +42,12 @@ Targets and sign-off steps
   driven from supervision starts after supervision's own clock insertion
   delay. The fifth attempt, on that RTL, had +0.03 ns setup on the
   ``queue_regs_head`` outputs after global routing and its repair, and was
-  in the third pass of detailed routing (4,957 violations after the second)
-  at the time of writing. The supervision layout on the same RTL, which now
-  has 2.25 ns for its record outputs, was in its second pass.
+  ended in the third pass of detailed routing (4,957 violations after the
+  second), before sign-off. The supervision layout under the same budgets,
+  which now has 2.25 ns for its record outputs, had +0.17 ns setup after
+  global routing and was ended in its second pass. A restart of both from
+  their global routing results was ended too, to leave the machine to the
+  whole-design placement. Both layouts are still to be run to the end.
 * The state stage needs a core utilization of 20 percent and a placement
   density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
   six SRAM macros. At the default of 40 percent global routing stopped on

@@ -88,12 +88,12 @@ customer's figures.
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes with L of 22 cycles (RTL with the registered scheduler token) | `make gates` |
 | Frame parser layout at 80 MHz | routed, no DRC, no negative slack | with the tap input register: 5,543 cells after synthesis (6,775 without fill), +1.13 ns setup (outputs, slow corner), +6.63 ns on the tap inputs, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
 | State stage layout at 80 MHz | routed, no DRC, no negative slack | 9,345 cells, +1.59 ns setup, +0.08 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
-| Supervision layout at 80 MHz | routed, no DRC, no negative slack | 6,815 cells, +3.34 ns setup, +0.02 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
+| Supervision layout at 80 MHz | routed, no DRC, no negative slack | 6,815 cells, +3.34 ns setup, +0.02 ns hold, 0 DRC, every net routed, under the earlier half-period budget of its record outputs. Under the flop budget of those outputs a new layout had +0.17 ns setup (`tod_s8` to `sup_queue_record`) after global routing and was ended in detailed routing | `make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
 | Register block layout at 80 MHz | routed, no DRC, no negative slack | 5,552 cells, +0.15 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_regs` |
 | Verdict stage layout at 80 MHz | routed, no DRC, no negative slack | +1.84 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_verdict` |
 | Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | 7,552 cells, +1.01 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_slot_scheduler` |
 | Match table layout at 80 MHz | routed, no DRC, no negative slack | 19,615 cells, +0.59 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_match_table` |
-| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not met yet. The fourth attempt was routed with 0 DRC and +0.055 ns hold but had -0.17 ns setup from `sup_queue_valid` into the staging records. The fifth, with the records registered at the queue's input, had +0.03 ns setup (the `queue_regs_head` outputs) after global routing and was in the third pass of detailed routing (4,957 violations after the second) at the time of writing | `make pnr PNR_TOP=dmp_event_queue` |
+| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not met yet. The fourth attempt was routed with 0 DRC and +0.055 ns hold but had -0.17 ns setup from `sup_queue_valid` into the staging records. The fifth, with the records registered at the queue's input, had +0.03 ns setup (the `queue_regs_head` outputs) after global routing but was ended in the third pass of detailed routing (4,957 violations after the second), so it has no sign-off figures | `make pnr PNR_TOP=dmp_event_queue` |
 
 Layout figures are with extracted parasitics at both corners. `make synth`
 times the netlist without wires. The whole design is past the size at which
@@ -108,7 +108,7 @@ setup slack. Every unit layout in the table above but the event queue now
 meets that. The event queue's last finished layout missed setup by 0.17 ns
 on a supervision input that the unit budget filled with hold buffers. The
 queue now registers those records at its input, and its layout on that RTL
-is not finished yet. Before the parsers registered their taps, the whole
+was ended in detailed routing, before sign-off. Before the parsers registered their taps, the whole
 design had -1.45 ns on a tap input after global placement alone, and
 +0.01 ns once the flow's resizing and setup repair had run. It has not been
 placed again with the input register. `doc/known_issues.rst` lists both
