@@ -454,12 +454,10 @@ There are none at present.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` inside ``.ci/run``,
-which took under 2 minutes. The regression then held 44 test runs (8
-top-level, 17 corner, 9 parser and 10 state stage runs), and all 44 passed.
-The top-level and corner lists have grown since to 11 and 33 runs, and the
-figures cover neither the added tests nor the RTL with the registered taps and
-queue records.
+The figures below come from one run of ``make coverage`` inside ``.ci/run``
+on the RTL with the registered taps and queue records, over the whole
+regression of the three blocks. Only the Durant-MAP figures of ``rtl/`` are
+given here.
 
 .. list-table::
    :header-rows: 1
@@ -469,10 +467,10 @@ queue records.
      - Measured
      - Target
    * - RTL lines
-     - 1,321 of 1,332 (99.2%)
+     - 1,418 of 1,429 (99.2%)
      - 90%
    * - RTL branches
-     - 538 of 538 (100%)
+     - 562 of 562 (100%)
      - 90%
    * - Cover points
      - 286 of 286

@@ -79,7 +79,7 @@ customer's figures.
 | Table command latency at the tap-rule limit | | 12 to 20 cycles (polled) | `make test` (`top/top_line_rate`) |
 | Alarm lateness after T + TAL, 1,024 subscriptions lapsing together | never early, at most 15 us late | never early (alarm_early=0), at most 13.55 us late, no record dropped, 2,048 records | `make test` (`corner/corner_storm`) |
 | Record timestamps against the model | equal to the cycle | 0 mismatches in 6,638 records, never decreasing | `make test` (`corner/corner_timestamps`) |
-| RTL line and branch coverage of each block, cover points | 90%, every cover point | Durant-MAP 99.2% of lines (1,396 of 1,407) and 100% of branches, 286 of 286 cover points, no exclusion | `make coverage` |
+| RTL line and branch coverage of each block, cover points | 90%, every cover point | Durant-MAP 99.2% of lines (1,418 of 1,429) and 100% of branches (562 of 562), 286 of 286 cover points, no exclusion | `make coverage` |
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 2 waived as equivalent (two rows whose lines the state-stage change removed were replaced by two new draws) | `make mutants` |
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
 | Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
@@ -238,7 +238,7 @@ ports, MAC contract, formats, correction rules, registers and reset.
 | Stamp latency L_R after tlast | 8 cycles or less, no variation, all 8 taps at line rate | 2 cycles, variation 0, 16,000 stamps | `make test` (`tc_top/tc_top_stamps`) |
 | Capture records against the model | equal in content and order, lost only by a full queue and then counted | 1,020 of 1,020 equal, 0 dropped. With the queue left full, 1,200 offered, 1,024 kept, 176 dropped and counted | `make test` (`tc_top/tc_top_capture`, `tc_top/tc_top_capture_full`) |
 | Fields against tshark's PTP dissector | equal | messageType, domainNumber, sequenceId and correctionField equal on every compared frame | `make test` (`tc_top/*`) |
-| RTL line and branch coverage, cover points | 90%, every cover point | 780 of 780 lines and 423 of 423 branches of `rtl/tc/`, 117 of 117 cover bins, no exclusion | `make coverage` |
+| RTL line and branch coverage, cover points | 90%, every cover point | 774 of 774 lines and 423 of 423 branches of `rtl/tc/`, 117 of 117 cover bins, no exclusion | `make coverage` |
 | Mutants | 30, every one killed or at most 2 waived | 28 killed, 1 proved equivalent by eqy (`m081`), 1 waived as equivalent without a proof (`m069`) | `make mutants` (transparent-clock units) |
 | Corrector octets, beats, context and bound, capture drain | proved, a bounded proof with its depth | beat count, framing, octets outside the windows and the first-beat context of the correction stage proved without a bound (k-induction at depth 4) with free gaps and stalls, at frames of up to 24 beats (32 for the context). The hold bound to depth 21 with free gaps and stalls and 40 with a busy stream. Capture drain in order and without loss to depth 12 | `make formal` |
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.45 ns worst setup slack (slow corner, `rx_offset` into the receive stamper's `frame_delay_q`), +6.55 ns between flops, 95,464 cells with 17,789 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros | `make synth SYNTH_TOP=dmp_tc_top` |
