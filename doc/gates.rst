@@ -52,9 +52,9 @@ unknown.
      - Flops without reset
      - SRAM macros
    * - ``dmp_top``
-     - 192,440
-     - 18,853
-     - 13,827
+     - 195,595
+     - 19,628
+     - 14,583
      - 22
    * - ``dmp_hsr_top``
      - 32,612
@@ -267,8 +267,8 @@ Results
    * - ``dmp_top``
      - ``top_smoke``
      - pass
-     - 24 verdicts at a latency of 22 cycles, 354 register reads and 40 state
-       reads matching the model
+     - 24 verdicts at a latency of 23 cycles, 353 register reads and 40 state
+       reads matching the model (one more read not predictable)
    * - ``dmp_hsr_top``
      - Reset from X
      - pass
@@ -293,11 +293,13 @@ Results
        wire, and 15 PTP frames each way decoded by tshark with no difference
 
 The figures come from one run of ``make gates`` for each top, each on the
-current RTL of its block. The ``dmp_top`` and ``dmp_hsr_top`` runs
-synthesized their own netlists. The ``dmp_tc_top`` run took the netlist of
-``make synth SYNTH_TOP=dmp_tc_top`` on the RTL with the register fixes
-(``irq`` and the capture pop) and the named corrector counter events, and it
-ran while several layouts shared the machine, which slowed the Verilator build.
+current RTL of its block. The ``dmp_top`` run took the netlist of ``make
+synth`` on the RTL with the registered taps and queue records. The
+``dmp_hsr_top`` run synthesized its own netlist. The ``dmp_tc_top`` run took
+the netlist of ``make synth SYNTH_TOP=dmp_tc_top`` on the RTL with the
+register fixes (``irq`` and the capture pop) and the named corrector counter
+events. The ``dmp_top`` and ``dmp_tc_top`` runs shared the machine with
+several layouts, which slowed synthesis and the Verilator build.
 
 .. list-table::
    :header-rows: 1
@@ -307,8 +309,8 @@ ran while several layouts shared the machine, which slowed the Verilator build.
      - Synthesis
      - ``make gates``
    * - ``dmp_top``
-     - 8 min 40 s, within the run
-     - 20 min 41 s
+     - about 50 min, ``make synth`` before the run
+     - 66 min 47 s
    * - ``dmp_hsr_top``
      - 3 min, within the run
      - 7 min 23 s

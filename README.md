@@ -85,7 +85,7 @@ customer's figures.
 | Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
 | Whole design at 80 MHz, before layout | no negative setup slack | +2.79 ns worst setup slack (slow corner, `tod_ns` into the QUEUE_AGE head age), 102,084 cells, 22 SRAM macros, 1.97 mm² logic, 3.24 mm² macros | `make synth` |
 | Whole design after placement | no negative setup slack | RTL before the tap input register (L of 22 cycles), not placed again since: after global placement alone -1.45 ns on `tap_tdata` into a BER walker (synthesis gate sizes), every one of the 73 unit pairs met (worst +0.94 ns). After the flow's resizing, detailed placement and setup repair +0.01 ns worst setup (same input path), all 73 unit pairs met (worst +1.70 ns) | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_top PNR_STAGE=place_repair_timing` |
-| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes with L of 22 cycles (RTL with the registered scheduler token) | `make gates` |
+| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes with L of 23 cycles and 24 verdicts, on the 195,595-cell netlist of the RTL with the registered taps and records | `make gates` |
 | Frame parser layout at 80 MHz | routed, no DRC, no negative slack | with the tap input register: 5,543 cells after synthesis (6,775 without fill), +1.13 ns setup (outputs, slow corner), +6.63 ns on the tap inputs, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
 | State stage layout at 80 MHz | routed, no DRC, no negative slack | 9,345 cells, +1.59 ns setup, +0.08 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
 | Supervision layout at 80 MHz | routed, no DRC, no negative slack | 6,815 cells, +3.34 ns setup, +0.02 ns hold, 0 DRC, every net routed, under the earlier half-period budget of its record outputs. Under the flop budget of those outputs a new layout had +0.17 ns setup (`tod_s8` to `sup_queue_record`) after global routing and was ended in detailed routing | `make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
