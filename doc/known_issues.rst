@@ -20,17 +20,20 @@ Targets and sign-off steps
   the layout flow is run whole, so ``make pnr`` lays out one unit at a time
   (``PNR_TOP``) and takes the whole design through placement only
   (``PNR_STAGE=3_3_place_gp`` or ``place_repair_timing``).
-* The whole design has no setup margin at its switch inputs after
-  placement. After global placement alone (``make pnr PNR_TOP=dmp_top
-  PNR_STAGE=3_3_place_gp``) the ``input`` group has -1.45 ns at the slow
-  corner, from ``tap_tdata`` through about twenty levels of a BER walker, at
-  the gate sizes of synthesis. Carried on through the flow's resizing,
-  detailed placement and setup repair (``PNR_STAGE=place_repair_timing``),
-  the same path has +0.01 ns and nothing is negative. Every one of the 73
-  unit pairs meets setup at both stages. These figures are from the RTL with
-  L = 22. The parsers now register their taps and ``tod_ns`` (L = 23), which
-  ends these paths at the input register, but the whole design has not been
-  placed again since.
+* The whole design misses setup after placement by 0.72 ns after global
+  placement alone (``make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp``) and
+  by 0.02 ns after the flow's resizing, detailed placement and setup repair
+  (``PNR_STAGE=place_repair_timing``), on the RTL with the registered taps and
+  records. This is the first attempt on that RTL. The failing path runs from
+  ``tod_ns`` through placement buffers across the die into the sweeper's
+  deadline compare (``sweep_overdue_sw2``) and on to ``sweep_raise_sw3`` and
+  ``sup_rmw_flag_s6``. Every one of the 73 unit pairs meets setup at both
+  stages, and the tap inputs, which missed by 1.45 ns before, now end at the
+  parsers' input registers. The fix is a register on ``tod_ns`` at the
+  sweeper, with now(c) taken from ``tod_ns`` of cycle c - 1. That moves an
+  ALARM by at most one cycle (12.5 ns) later against the 512 ns grace, so no
+  alarm becomes early, but the specification, the reference model and the
+  sweeper tests must follow it, and it has not been made.
 * The event queue layout is not signed off yet. Its fourth attempt (``make
   pnr PNR_TOP=dmp_event_queue``) was routed with 0 DRC and +0.055 ns hold
   but missed setup by 0.17 ns at the slow corner from ``sup_queue_valid``

@@ -729,9 +729,12 @@ by their worst slack. A cell inside a generate block is named by the block
 and the instance in it (``g_port[0].u_rx_stamp``), because one block can hold
 several units. The target fails on any negative setup slack.
 
-The figures below are from the RTL with the registered scheduler token
-(L = 22). Global placement took about an hour with two threads on a loaded
-machine, and the repair steps after it about ten minutes.
+The figures below are from the RTL with the registered taps and the
+registered supervision records (L = 23). The whole design was synthesized,
+placed and repaired in one run of ``make pnr PNR_TOP=dmp_top
+PNR_STAGE=place_repair_timing``, and the global placement of that same run was
+then timed by the report of ``PNR_STAGE=3_3_place_gp``. The machine was shared
+with several layouts, and global placement took about 35 minutes of the run.
 
 .. list-table::
    :header-rows: 1
@@ -741,10 +744,10 @@ machine, and the repair steps after it about ten minutes.
      - Value
    * - Die, core utilization
      - 14.68 mm² floorplan, 36 percent used by cells and macros
-   * - Cells after resizing
-     - 117,840 (116,631 before)
+   * - Cells after detailed placement
+     - 119,945
    * - Flops and SRAM macros sorted into units
-     - 18,897 in 18 unit instances
+     - 19,672 in 18 unit instances
 
 .. list-table:: Worst setup slack in ns
    :header-rows: 1
@@ -756,84 +759,50 @@ machine, and the repair steps after it about ten minutes.
      - After repair, slow
      - After repair, fast
    * - ``input``
-     - -1.45
-     - 3.12
-     - 0.01
-     - 3.11
+     - -0.72
+     - 3.27
+     - -0.02
+     - 3.26
    * - ``output``
-     - 0.01
-     - 3.12
-     - 0.92
-     - 3.11
+     - 1.45
+     - 3.27
+     - 1.43
+     - 3.26
    * - ``sram_read``
-     - 2.54
+     - 2.44
      - 8.31
-     - 2.30
+     - 2.26
      - 8.30
    * - ``asynchronous``
-     - 0.94
-     - 7.25
-     - 3.31
-     - 8.18
+     - 2.98
+     - 8.30
+     - 3.01
+     - 8.30
    * - ``core_clk``
-     - 1.14
-     - 7.52
-     - 1.16
-     - 7.50
+     - 0.44
+     - 6.96
+     - 0.88
+     - 7.42
 
 Every one of the 73 unit pairs that have a path meets setup at both corners
-at both stages. The three paths through the old S0 multiplexer into the way
-SRAM addresses, which failed at -0.98 ns before the token register, now
-start at that register and have +5.24 ns. After repair the tightest pairs
-are these:
+at both stages. The tightest pair is the event queue's level and head into
+the register block's read data, at +0.57 ns after global placement and
++1.40 ns after repair. The tap inputs now end at the parsers' input
+registers and are no longer among the worst paths.
 
-.. list-table:: Tightest paths between units after repair, setup slack in ns
-   :header-rows: 1
-   :widths: 18 18 10 10 44
+Both stages miss on one ``input`` path, from ``tod_ns`` into the sweeper's
+deadline compare in supervision (``sweep_overdue_sw2``, a 46-bit difference of
+``tod_ns``, the stored deadline and the grace), and on to ``sweep_raise_sw3``
+and ``sup_rmw_flag_s6``. ``tod_ns`` drives the parsers, supervision and the
+register block across the whole die, so the path starts with about 1 ns of
+placement buffers before its twenty levels of compare and flag logic. After
+repair it has -0.02 ns. Without wires, in ``make synth``, no input path has
+less than +2.79 ns. The fix belongs in the RTL and is described in the
+known issues.
 
-   * - From
-     - To
-     - Slow
-     - Fast
-     - Worst path at the slow corner
-   * - ``u_event_queue``
-     - ``u_regs``
-     - 1.70
-     - 7.81
-     - ``head_slot`` to the head age of ``u_irq``
-   * - ``u_state_rmw``
-     - ``u_verdict``
-     - 1.84
-     - 7.50
-     - ``rmw_verdict_result_valid_s9`` to ``verdict_regs_port_count``
-   * - ``u_supervision``
-     - ``u_event_queue``
-     - 2.05
-     - 7.89
-     - ``sweep_record_q`` to ``queue_regs_drop_count``
-   * - ``u_slot_scheduler``
-     - ``u_match_table``
-     - 5.24
-     - 9.20
-     - ``sched_table_init_active_s0`` to a way SRAM
-   * - ``g_parser[1]``
-     - ``u_slot_scheduler``
-     - 8.87
-     - 10.89
-     - ``parser_sched_desc_p2`` to ``sched_table_token_s0``
-
-The global placement alone misses setup on one group. The worst ``input``
-path runs from ``tap_tdata`` of port 6 through about twenty levels of the
-BER walker to ``walker_parser_simulation``, and at synthesis sizes two of its
-gates drive their loads with 1 to 2 ns slews. The resizing and setup repair
-that follow in the flow bring it to +0.01 ns, which leaves no margin. The
-same paths meet timing in the parser's own layout. The parsers now register
-their taps (L = 23), which ends these paths at the input register. The whole
-design has not been placed again since that change, so the figures above
-are still those of the RTL with L = 22.
-Synthesis drops the instance path of the ``reason_q`` flops in each parser's
-walker, so the report lists them under ``(top)``, and those pairs are paths
-inside one parser.
+Synthesis drops the instance path of some flops in each parser's walker, so
+the report lists them under ``(top)``, and those pairs are paths inside one
+parser.
 
 HSR/PRP engine layout
 ---------------------

@@ -84,7 +84,7 @@ customer's figures.
 | Forwarding and slot determinism | proved | both proved without a bound (k-induction, forwarding at depth 16) | `make formal` |
 | Murphi message and pipeline models | no error | no error, 2.9 and 2.3 million states, every broken variant caught | `make model` |
 | Whole design at 80 MHz, before layout | no negative setup slack | +2.79 ns worst setup slack (slow corner, `tod_ns` into the QUEUE_AGE head age), 102,084 cells, 22 SRAM macros, 1.97 mm² logic, 3.24 mm² macros | `make synth` |
-| Whole design after placement | no negative setup slack | RTL before the tap input register (L of 22 cycles), not placed again since: after global placement alone -1.45 ns on `tap_tdata` into a BER walker (synthesis gate sizes), every one of the 73 unit pairs met (worst +0.94 ns). After the flow's resizing, detailed placement and setup repair +0.01 ns worst setup (same input path), all 73 unit pairs met (worst +1.70 ns) | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_top PNR_STAGE=place_repair_timing` |
+| Whole design after placement | no negative setup slack | not met: -0.72 ns after global placement alone (synthesis gate sizes) and -0.02 ns after the flow's resizing, detailed placement and setup repair, both on `tod_ns` into the sweeper's deadline compare. Every one of the 73 unit pairs met at both stages (worst +0.57 ns and +1.40 ns). The tap inputs, -1.45 ns before the input register, are no longer among the worst paths | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_top PNR_STAGE=place_repair_timing` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes with L of 23 cycles and 24 verdicts, on the 195,595-cell netlist of the RTL with the registered taps and records | `make gates` |
 | Frame parser layout at 80 MHz | routed, no DRC, no negative slack | with the tap input register: 5,543 cells after synthesis (6,775 without fill), +1.13 ns setup (outputs, slow corner), +6.63 ns on the tap inputs, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
 | State stage layout at 80 MHz | routed, no DRC, no negative slack | 9,345 cells, +1.59 ns setup, +0.08 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
@@ -104,15 +104,13 @@ period (`doc/timing.rst`, Unit boundaries).
 
 Release 1.0 is not marked. Its sign-off needs every unit routed with no DRC
 violation and no negative slack, and the whole design placed without negative
-setup slack. Every unit layout in the table above but the event queue now
-meets that. The event queue's last finished layout missed setup by 0.17 ns
-on a supervision input that the unit budget filled with hold buffers. The
-queue now registers those records at its input, and its layout on that RTL
-was ended in detailed routing, before sign-off. Before the parsers registered their taps, the whole
-design had -1.45 ns on a tap input after global placement alone, and
-+0.01 ns once the flow's resizing and setup repair had run. It has not been
-placed again with the input register. `doc/known_issues.rst` lists both
-with their fixes.
+setup slack. Three steps hold it back. The event queue, which now registers
+the supervision records at its input, and supervision, whose record outputs
+now have the flop budget, have not been laid out to the end on these budgets.
+Their runs reached detailed routing and were ended there. The whole design
+misses setup by 0.02 ns after placement and repair, on `tod_ns` into the
+sweeper's deadline compare, and the RTL fix for it is not made yet.
+`doc/known_issues.rst` lists each with its fix.
 
 The state stage and supervision are laid out at 20 percent core utilization
 and a placement density of 0.45 (`PNR_UTILIZATION=20 PNR_DENSITY=0.45`) to
