@@ -253,6 +253,15 @@ figures with wires estimated from the placement. The whole engine is placed
 but not routed. Its units are laid out one at a time under the same budgets
 as the Durant-MAP units (`doc/timing.rst`, Transparent-clock units).
 
+Release 1.0 of the engine is not marked. The register block and the capture
+queue missed their layouts after two attempts each, and the whole engine
+misses setup by 0.09 ns after global placement alone, on the register
+block's APB write path. Capturing the partial-write check, the write flag and
+the command bits in the APB setup phase would take that path off both
+misses. A clock pin kept clear of the record pins would remove the capture
+queue's one DRC fault. Neither fix has been made, and `doc/known_issues.rst`
+lists both.
+
 `make synth` and `make pnr` need OpenROAD-flow-scripts (`FLOW_HOME`) and the
 IHP SG13G2 PDK (`PDK_ROOT`). `make synth` runs the flow's own synthesis step
 and times its netlist with OpenSTA inside OpenROAD.
