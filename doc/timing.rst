@@ -952,8 +952,14 @@ Fixes
        from a flop. The registered valid bit is reset. L grows from 22 to 23
        cycles.
 
-``make synth`` meets setup, and the whole design meets setup after placement
-and the flow's repair (see Whole design after placement).
+   * - ``rtl/dmp_event_queue.sv``
+     - The ALARM and CLEAR records and their valid are registered at the
+       queue's input, so the boundary from supervision is flop to flop. A
+       record is counted one cycle later than before.
+
+``make synth`` meets setup. The whole design misses setup by 0.02 ns after
+placement and the flow's repair, on ``tod_ns`` into the sweeper's deadline
+compare (see Whole design after placement).
 
 Transparent-clock engine
 ------------------------
