@@ -15,7 +15,7 @@ No test is known to fail.
 Targets and sign-off steps
 --------------------------
 
-* The full design is not laid out as a whole. It has about 106,000 cells and
+* The full design is not laid out as a whole. It has about 102,000 cells and
   22 SRAM macros after ``make synth``, well past the 40,000 cells up to which
   the layout flow is run whole, so ``make pnr`` lays out one unit at a time
   (``PNR_TOP``) and takes the whole design through placement only
