@@ -111,10 +111,19 @@ foreach port [all_outputs] {
 set_load 0.02 [all_outputs]
 
 # Reset
-# rst_n asserts asynchronously and is released through dmp_reset_sync, so no
-# path from the port is timed. The release from the synchronizer is timed by
-# the recovery and removal checks once the reset tree is buffered.
-set_false_path -from [get_ports $reset_port]
+# At a top, rst_n asserts asynchronously and is released through
+# dmp_reset_sync, so no path from the port is timed. In a unit, rst_n is the
+# synchronizer's flop output, so it takes the flop budget and the unit's own
+# recovery and removal checks time its release.
+set top_designs {dmp_top dmp_hsr_top dmp_tc_top}
+if {![info exists ::env(DESIGN_NAME)] || [lsearch -exact $top_designs $::env(DESIGN_NAME)] >= 0} {
+  set_false_path -from [get_ports $reset_port]
+} else {
+  set reset_input [get_ports $reset_port]
+  set_input_delay -clock core_clk -max $flop_budget $reset_input
+  set_input_delay -clock core_clk -min $clock_to_output $reset_input
+  set_driving_cell -lib_cell sg13g2_buf_4 -pin X $reset_input
+}
 
 # Path groups
 group_path -name output -to [all_outputs]
