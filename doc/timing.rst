@@ -58,12 +58,20 @@ The constraints are in ``syn/constraint.sdc``, which both ``make synth`` and
    * - Output load
      - 20 fF
      -
-   * - ``rst_n``
+   * - ``rst_n`` of a top
      - false path
      - Asserted asynchronously and released through ``dmp_reset_sync``
+   * - ``rst_n`` of a unit
+     - 2.5 ns maximum, 0.3 ns minimum
+     - Driven by the synchronizer's last flop, with the flop budget of a
+       unit boundary (see Unit boundaries)
 
-The release of the reset from the synchronizer is timed by the recovery and
-removal checks (path group ``asynchronous``). The other path groups are
+The release of the reset is timed by the recovery and removal checks (path
+group ``asynchronous``). In ``make synth`` and in the whole design after
+placement they run from the synchronizer's flop to every flop that it
+resets. In a unit layout they run from the unit's ``rst_n`` port, through the
+reset tree that the layout builds, to every reset pin of the unit, so every
+unit layout times the release with a real clock tree. The other path groups are
 ``input`` (from a data input), ``output`` (to an output), ``sram_read`` (from
 an SRAM macro) and ``core_clk`` (between flops).
 
