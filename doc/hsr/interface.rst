@@ -360,11 +360,16 @@ that comes after its entry expired is taken as a first copy and inserted
 again. An
 entry's age counts from its insertion, and a hit changes only its flags.
 
-A token that misses inserts into the lowest free way, else the lowest expired
-way, else the way with the oldest stamp (the largest age, the lowest way on a
-tie). The replaced entry leaves the table. An entry that leaves the table by
-sweep, by reuse of an expired way or by eviction with exactly one of
-``seen_a`` and ``seen_b`` set counts ``CntUniqueA`` or ``CntUniqueB``. An
+A token that misses inserts into the way of the expired entry of its own key
+when the bucket holds one, else into the lowest free way, else the lowest
+expired way, else the way with the oldest stamp (the largest age, the lowest
+way on a tie). The replaced entry leaves the table. A bucket therefore never
+holds two entries of one key, live or expired, and a host read shows a key in
+one way at most. A raise of ``FORGET_TIME`` or a wrap of the stamp can make
+only that one entry match again. An entry that leaves the table with exactly
+one of ``seen_a`` and ``seen_b`` set counts ``CntUniqueA`` or ``CntUniqueB``
+when it leaves by sweep, by eviction or by reuse of its expired way, also
+when its own key reuses the way. An
 entry that is evicted before it expires while it still waits for a copy
 (PRP: exactly one of ``seen_a``, ``seen_b`` set; HSR: not both set, own
 entries included) counts ``CNT_LIVE_EVICT`` and sets
