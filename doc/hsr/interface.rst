@@ -540,10 +540,11 @@ A flush clears every bucket, one per cycle, in 1,024 cycles. For a ``FLUSH``
 write in access cycle w, a read whose setup cycle is w + 1 to w + 1,027 sees
 ``STATUS.FLUSH_BUSY`` 1, which covers the last write-backs in the pipeline,
 and a read from setup cycle w + 1,028 sees 0. Reads from setup cycle
-w + 1,029 see ``IRQ_STATUS.FLUSH_DONE``. A write of
-``ENABLE`` = 0 that leaves the other ``CTRL`` fields as they are is always
-accepted, and the tokens of frames already started
-with ``ENABLE`` = 1 finish as enabled tokens.
+w + 1,029 see ``IRQ_STATUS.FLUSH_DONE``.
+
+A write of ``ENABLE`` = 0 that leaves the other ``CTRL`` fields as they are
+is always accepted. A token whose starting beat (the SeqNr beat or
+``tap_tlast``) came with ``ENABLE`` = 1 finishes as an enabled token.
 
 Counters
 ~~~~~~~~
