@@ -184,9 +184,12 @@ frame from I is taken modulo 4,096.
 
 ``ENABLE``, the mode and ``CUT_THROUGH`` apply to a verdict as they stand in
 the cycle of the beat that starts it (the SeqNr beat for a head verdict,
-``tap_tlast`` for an end verdict). While ``ENABLE`` is 0 every frame still gets
-its verdicts, with reason ``DISABLED``, no destination, no edit and no table
-access.
+``tap_tlast`` for an end verdict). An end verdict takes
+``OPTIONS.UNTAGGED_DELIVER`` as it stands in its token's decision cycle, two
+cycles after its slot (see "Ordering"), so a write whose access cycle is at
+most one cycle after the slot applies to it. While ``ENABLE`` is 0 every
+frame still gets its verdicts, with reason ``DISABLED``, no destination, no
+edit and no table access.
 
 Reason codes
 ~~~~~~~~~~~~
@@ -450,9 +453,9 @@ offset, a write to a read-only register, and the cases listed with each
 register, and an access with ``pslverr`` changes nothing. ``pstrb`` must be
 ``4'hF`` for a write, else ``pslverr``. A read returns the register values of
 its setup cycle, while a write is checked against the state of its access
-cycle. A read of ``STATUS`` whose setup cycle comes before ``ready`` rises
-therefore returns ``READY`` 0, even when a table command written in the same
-access cycle would be accepted.
+cycle and is in force from the cycle after it. A read of ``STATUS`` whose
+setup cycle comes before ``ready`` rises therefore returns ``READY`` 0, even
+when a table command written in the same access cycle would be accepted.
 
 .. list-table::
    :header-rows: 1
