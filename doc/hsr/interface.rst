@@ -257,7 +257,9 @@ entry.
    * - HSR-tagged, ``sent_b`` clear
      - forward to B, ``ACCEPT``, sets ``sent_b`` and ``seen_a``
      - to I with the tag stripped and ``ACCEPT`` if ``delivered`` is clear,
-       and sets ``delivered``; else no destination and ``DUPLICATE``
+       else no destination and ``DUPLICATE``. Sets ``seen_a`` and
+       ``delivered``, inserting the entry if it left the table after the
+       head token
    * - HSR-tagged, ``sent_b`` set
      - no forward, ``DUPLICATE``, sets ``seen_a``
      - as in the row above
