@@ -270,7 +270,8 @@ entry.
      - none
      - to I if ``OPTIONS.UNTAGGED_DELIVER`` is set, else no destination,
        ``UNTAGGED``
-   * - Bad tag, or MAC error
+   * - Bad tag, or MAC error whatever the tag and DA (untagged and
+       link-local frames included)
      - as above, if the tag was complete
      - no destination, ``BAD_TAG`` or ``MAC_ERROR`` (MAC error wins), counts
        ``CntErrorsA``, sets no flag, and takes back the flags that its own
