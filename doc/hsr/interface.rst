@@ -294,8 +294,8 @@ end verdict without ``to_i`` has edit 0.
 The end token of a good tagged frame counts ``CntMultiA`` when ``seen_a`` was
 already set before this frame (by an earlier frame from A), else
 ``CntDuplicateA`` when ``delivered`` was already set. PRP counts the same way.
-A MAC error never sets ``delivered``, so the good copy from the other port is
-still delivered.
+An own frame counts ``CntOwnRxA`` in place of both. A MAC error never sets
+``delivered``, so the good copy from the other port is still delivered.
 
 A frame from I takes the next SeqNr from the sequence counter in its end
 token and inserts {SA, SeqNr} with ``sent_a``, ``sent_b``, ``delivered`` and
