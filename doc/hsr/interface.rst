@@ -90,7 +90,9 @@ A = 0, B = 1.
      - out
      - 3 x 16
      - SeqNr of the tag or trailer to add (edit 2), else the frame's own
-       SeqNr, or 0 where it has none
+       SeqNr: that of its complete HSR tag in HSR mode or of its good
+       trailer in PRP mode, else 0. A frame that ends inside its SeqNr has
+       none.
    * - ``verdict_end_lsdu_size``
      - out
      - 3 x 12

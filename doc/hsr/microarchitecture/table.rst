@@ -182,9 +182,9 @@ the Murphi models of the table pass (see :doc:`../model_checking`).
   ``duplicate``.
 * A freed entry is written as all zeros, so a host read shows tag, flags and
   stamp 0 for every free way.
-* The end verdict carries the frame's own SeqNr when the frame has one (an
-  HSR tag in HSR mode, a good trailer in PRP mode) and 0 otherwise, unless
-  edit 2 gives the new SeqNr.
+* The end verdict carries the frame's own SeqNr when the frame has one (a
+  complete HSR tag in HSR mode, a good trailer in PRP mode) and 0 otherwise,
+  unless edit 2 gives the new SeqNr.
 
 Events
 ~~~~~~
