@@ -502,11 +502,11 @@ port p is source 8 + p. With r the first cycle after reset, the drain visits
 source (k - r) mod 16 in cycle k. A record offered in cycle t enters the queue
 in the first cycle t' >= t in which the drain visits its source, so records
 enter in the order of t'. A record that meets a full queue is dropped, counts
-``CAPTURE_DROP_COUNT`` and sets ``INT_STATUS.CAPTURE_DROP``. A pop frees its
-place from the cycle after the one in which it takes effect, so a record that
-enters in that same cycle still meets a full queue. A source that is
-offered a second record before or in the cycle in which its first one enters
-drops the second one the same way. A PTP event message has at least 30
+``CAPTURE_DROP_COUNT`` and sets ``INT_STATUS.CAPTURE_DROP``. A pop whose
+access phase is in cycle p frees its place at the end of that cycle, so a
+record that enters in cycle p still meets a full queue and one that enters in
+p + 1 is kept. A source that is offered a second record before or in the
+cycle in which its first one enters drops the second one the same way. A PTP event message has at least 30
 beats, so this cannot happen with well-formed traffic.
 
 The host reads the oldest record from ``CAPTURE_WORD0`` to ``CAPTURE_WORD3``
