@@ -882,10 +882,12 @@ write-only register (``CTRL``, ``QUEUE_POP``) reads 0. Unlisted bits read
      - 0
      - Frames of port p dropped by the tap rule
 
-Every counter is 32 bits and wraps. A verdict is counted in
-``REASON_COUNT`` and ``PORT_VERDICT_COUNT`` between 10 and 2 cycles before it
-appears on the verdict outputs. A verdict carries the action that
-``ACTION_*`` gave its reason at some cycle between its S5 cycle and its
+Every counter is 32 bits and wraps. A verdict that appears on the verdict
+outputs in cycle v is counted in ``REASON_COUNT`` and ``PORT_VERDICT_COUNT``
+at the end of one cycle between v - 10 and v - 2. The first read to see the
+count therefore has its setup cycle between v - 9 and v - 1, and a counter
+clear whose access cycle is the counting cycle leaves 0. A verdict carries
+the action that ``ACTION_*`` gave its reason at some cycle between its S5 cycle and its
 verdict cycle, so change an action only when the order does not matter. The action encoding is 0 forward, 1
 drop, 2 copy to host. The value 3 is reserved and acts as drop, and
 ``verdict_action`` never shows it. At reset every reason forwards except
