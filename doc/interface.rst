@@ -921,9 +921,13 @@ Interrupt
 
 ``irq`` is high while any ``INT_STATUS`` bit and its ``INT_ENABLE`` bit are
 both 1. It is driven from a flop, so it follows ``INT_STATUS`` by one cycle.
-The age source compares a registered difference and lags ``tod_ns`` and the
-head by one more cycle. The difference is taken modulo 2^64, so a backward
-time step below the head timestamp also asserts the age source. A
+The age source compares a registered difference, so ``INT_STATUS.QUEUE_AGE``
+in cycle n shows the condition of cycle n - 1 (head valid, its timestamp and
+``tod_ns``, all of cycle n - 1). With ``QUEUE_AGE_LIMIT`` 0 it therefore rises
+one cycle after ``QUEUE_LEVEL`` becomes nonzero and, when a pop empties the
+queue, falls one cycle after ``QUEUE_LEVEL`` returns to 0. The difference is
+taken modulo 2^64, so a backward time step below the head timestamp also
+asserts the age source. A
 ``QUEUE_THRESHOLD`` of 0 acts as 1.
 
 .. list-table::
