@@ -27,23 +27,27 @@ module dmp_hsr_parser
   localparam int unsigned WINDOW_OCTETS = PRP_TRAILER_OCTETS + FCS_OCTETS;
   localparam bit HEAD_ENABLED = PORT_ID != PORT_I;
 
-  // Octet offsets of the header words, before any 802.1Q shift
-  localparam logic [FRAME_LEN_W-1:0] OFFSET_DA_0 = 12'd0;
-  localparam logic [FRAME_LEN_W-1:0] OFFSET_DA_1 = 12'd2;
-  localparam logic [FRAME_LEN_W-1:0] OFFSET_DA_2 = 12'd4;
-  localparam logic [FRAME_LEN_W-1:0] OFFSET_SA_0 = 12'd6;
-  localparam logic [FRAME_LEN_W-1:0] OFFSET_SA_1 = 12'd8;
-  localparam logic [FRAME_LEN_W-1:0] OFFSET_SA_2 = 12'd10;
-  localparam logic [FRAME_LEN_W-1:0] OFFSET_TYPE = 12'd12;
-  localparam logic [FRAME_LEN_W-1:0] OFFSET_TAG_INFO = 12'd14;
-  localparam logic [FRAME_LEN_W-1:0] OFFSET_TAG_SEQ = 12'd16;
+  // The tap count has room for the FCS on top of the longest frame length
+  localparam int unsigned TAP_LEN_W = FRAME_LEN_W + 1;
+
+  // Octet offsets of the header words on the tap, before any 802.1Q shift
+  localparam logic [TAP_LEN_W-1:0] OFFSET_DA_0 = 13'd0;
+  localparam logic [TAP_LEN_W-1:0] OFFSET_DA_1 = 13'd2;
+  localparam logic [TAP_LEN_W-1:0] OFFSET_DA_2 = 13'd4;
+  localparam logic [TAP_LEN_W-1:0] OFFSET_SA_0 = 13'd6;
+  localparam logic [TAP_LEN_W-1:0] OFFSET_SA_1 = 13'd8;
+  localparam logic [TAP_LEN_W-1:0] OFFSET_SA_2 = 13'd10;
+  localparam logic [TAP_LEN_W-1:0] OFFSET_TYPE = 13'd12;
+  localparam logic [TAP_LEN_W-1:0] OFFSET_TAG_INFO = 13'd14;
+  localparam logic [TAP_LEN_W-1:0] OFFSET_TAG_SEQ = 13'd16;
+  localparam logic [TAP_LEN_W-1:0] VLAN_SHIFT = 13'd4;
   localparam logic [FRAME_LEN_W-1:0] VLAN_OCTETS = 12'd4;
 
   // Frame lengths of the tag and trailer checks
   localparam logic [FRAME_LEN_W-1:0] HEADER_OCTETS = 12'd14;
   localparam logic [FRAME_LEN_W-1:0] TAG_MIN_OCTETS = 12'd18;
   localparam logic [FRAME_LEN_W-1:0] TRAILER_MIN_OCTETS = 12'd20;
-  localparam logic [FRAME_LEN_W-1:0] FCS_LENGTH = FRAME_LEN_W'(FCS_OCTETS);
+  localparam logic [TAP_LEN_W-1:0] FCS_LENGTH = TAP_LEN_W'(FCS_OCTETS);
   localparam logic [FRAME_LEN_W-1:0] TRAILER_LENGTH = FRAME_LEN_W'(PRP_TRAILER_OCTETS);
 
   // DA prefixes of the link-local and supervision classes
@@ -58,18 +62,18 @@ module dmp_hsr_parser
   // Beat framing
   logic                                                        tap_full;
   logic                  [            WORD_W-1:0]              tap_word;
-  logic                  [       FRAME_LEN_W-1:0]              octet_count_q;
-  logic                  [         FRAME_LEN_W:0]              octets_plus_one;
-  logic                  [         FRAME_LEN_W:0]              octets_plus_two;
-  logic                  [         FRAME_LEN_W:0]              octet_total;
-  logic                  [       FRAME_LEN_W-1:0]              tap_octets;
+  logic                  [         TAP_LEN_W-1:0]              octet_count_q;
+  logic                  [           TAP_LEN_W:0]              octets_plus_one;
+  logic                  [           TAP_LEN_W:0]              octets_plus_two;
+  logic                  [           TAP_LEN_W:0]              octet_total;
+  logic                  [         TAP_LEN_W-1:0]              tap_octets;
   logic                                                        frame_start;
   logic                                                        frame_accepted_q;
   logic                                                        frame_accepted;
   logic                                                        frame_parity_q;
 
   // Header fields of the frame in progress
-  logic                  [       FRAME_LEN_W-1:0]              vlan_shift;
+  logic                  [         TAP_LEN_W-1:0]              vlan_shift;
   logic                                                        at_da_0;
   logic                                                        at_da_1;
   logic                                                        at_da_2;
@@ -113,7 +117,8 @@ module dmp_hsr_parser
   dmp_hsr_frame_config_t                                       end_config_p1;
   logic                                                        end_fcs_present_p1;
   logic                                                        end_mac_error_p1;
-  logic                  [       FRAME_LEN_W-1:0]              end_tap_octets_p1;
+  logic                  [         TAP_LEN_W-1:0]              end_tap_octets_p1;
+  logic                  [         TAP_LEN_W-1:0]              frame_end_p1;
   logic                  [       FRAME_LEN_W-1:0]              frame_octets_p1;
   logic                  [       FRAME_LEN_W-1:0]              vlan_octets_p1;
   logic                  [       FRAME_LEN_W-1:0]              lsdu_expected_p1;
@@ -135,12 +140,12 @@ module dmp_hsr_parser
   assign tap_full = tap_tkeep[1];
   assign tap_word = {tap_tdata[OCTET_W-1:0], tap_full ? tap_tdata[WORD_W-1:OCTET_W] : 8'h00};
 
-  // Count tap octets, saturating past the length field range. Both sums come
+  // Count tap octets, the FCS included, saturating at 8,191. Both sums come
   // from the count alone so that tkeep only drives the final select.
-  assign octets_plus_one = {1'b0, octet_count_q} + (FRAME_LEN_W + 1)'(1);
-  assign octets_plus_two = {1'b0, octet_count_q} + (FRAME_LEN_W + 1)'(2);
+  assign octets_plus_one = {1'b0, octet_count_q} + (TAP_LEN_W + 1)'(1);
+  assign octets_plus_two = {1'b0, octet_count_q} + (TAP_LEN_W + 1)'(2);
   assign octet_total = tap_full ? octets_plus_two : octets_plus_one;
-  assign tap_octets = octet_total[FRAME_LEN_W] ? '1 : octet_total[FRAME_LEN_W-1:0];
+  assign tap_octets = octet_total[TAP_LEN_W] ? '1 : octet_total[TAP_LEN_W-1:0];
   assign frame_start = octet_count_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,7 +170,7 @@ module dmp_hsr_parser
   end
 
   // Locate the header words
-  assign vlan_shift = vlan_q ? VLAN_OCTETS : '0;
+  assign vlan_shift = vlan_q ? VLAN_SHIFT : '0;
   assign at_da_0 = octet_count_q == OFFSET_DA_0;
   assign at_da_1 = octet_count_q == OFFSET_DA_1;
   assign at_da_2 = octet_count_q == OFFSET_DA_2;
@@ -347,13 +352,15 @@ module dmp_hsr_parser
     end
   end
 
-  // Remove the FCS from the length and derive the LSDU size
+  // Remove the FCS from the tap length, then saturate N at 4,095, and derive the LSDU size
   always_comb begin
-    frame_octets_p1 = end_tap_octets_p1;
+    frame_end_p1 = end_tap_octets_p1;
     if (end_fcs_present_p1) begin
-      frame_octets_p1 = end_tap_octets_p1 > FCS_LENGTH ? end_tap_octets_p1 - FCS_LENGTH : '0;
+      frame_end_p1 = end_tap_octets_p1 > FCS_LENGTH ? end_tap_octets_p1 - FCS_LENGTH : '0;
     end
   end
+
+  assign frame_octets_p1 = frame_end_p1[FRAME_LEN_W] ? '1 : frame_end_p1[FRAME_LEN_W-1:0];
 
   assign vlan_octets_p1 = vlan_q ? VLAN_OCTETS : '0;
   assign lsdu_expected_p1 = frame_octets_p1 - HEADER_OCTETS - vlan_octets_p1;

@@ -27,7 +27,8 @@ The parser has three steps, named after the cycle t of the triggering beat.
        samples ``regs_units_config``, ``tap_tuser`` and the octet count into
        the stage 1 registers.
    * - t + 1
-     - Removes the FCS from the length, checks the tag and trailer LSDU sizes,
+     - Removes the FCS from the length and saturates it at 4,095, checks the
+       tag and trailer LSDU sizes,
        takes the trailer from the window, selects the SeqNr by the mode, folds
        the SeqNr into the bucket and builds both descriptors.
    * - t + 2
@@ -47,9 +48,10 @@ network of that word, XORed into the running hash.
 Header walk
 -----------
 
-A 12-bit octet count locates each 16-bit header word. It saturates at 4,095,
-so longer frames are counted as 4,095 octets. The first beat of a frame is the
-first valid beat after a ``tap_tlast`` beat or after reset.
+A 13-bit count of the tap octets, the FCS included, locates each 16-bit
+header word. It saturates at 8,191, which leaves room for the FCS above the
+4,095 octets that N counts. The first beat of a frame is the first valid beat
+after a ``tap_tlast`` beat or after reset.
 
 .. list-table::
    :header-rows: 1
@@ -85,7 +87,12 @@ Trailer and length
 A 10-octet window keeps the last octets of the frame. A full beat shifts it by
 two, a ``2'b01`` beat by one. On the ``tap_tlast`` beat the frame length N is
 the tap octet count, less 4 with ``FCS_PRESENT`` (and 0 for a frame of 4
-octets or fewer), and the trailer is the 6 octets in front of the FCS.
+octets or fewer), saturated at 4,095 only after the FCS is removed. A frame
+of 4,096 tap octets with the FCS therefore has N = 4,092, and every frame of
+4,099 tap octets or more with the FCS (4,095 or more without) has
+N = 4,095. The trailer is the 6 octets in front of the FCS, taken from the
+window wherever the frame ends, so its position does not depend on the
+count.
 
 .. list-table::
    :header-rows: 1
@@ -218,3 +225,7 @@ cycle. Run it with ``python3 dv/run_tests.py --bench hsr_parser``.
    * - ``hsr_parser_reset``
      - Resets in mid-frame, frames starting in the first cycle after reset,
        with ready high and low
+   * - ``hsr_parser_long``
+     - HSR, PRP and plain frames of 4,094 to 4,120 and 8,190 to 8,196 tap
+       octets, with and without FCS and VLAN, with LSDU sizes from N
+       saturated at 4,095 and from the whole length

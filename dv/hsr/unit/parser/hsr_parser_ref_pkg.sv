@@ -138,8 +138,8 @@ package hsr_parser_ref_pkg;
 
     // End descriptor on tlast
     function void finish(longint cycle, dmp_hsr_config_t settings, bit mac_error);
-      int tap_length = octets.size() > 4095 ? 4095 : octets.size();
-      int length = tap_length;
+      int frame_end = octets.size();
+      int length;
       int v = vlan_octets();
       bit tag_seen = hsr_tagged();
       logic [15:0] tag_info = '0;
@@ -149,13 +149,15 @@ package hsr_parser_ref_pkg;
       bit trailer_good = 0;
       dmp_hsr_end_desc_t desc;
 
-      if (settings.fcs_present) length = tap_length > 4 ? tap_length - 4 : 0;
+      // The frame ends in front of the FCS, and N counts at most 4,095 of its octets
+      if (settings.fcs_present) frame_end = frame_end > 4 ? frame_end - 4 : 0;
+      length = frame_end > 4095 ? 4095 : frame_end;
       if (tag_seen && octets.size() >= 16 + v) tag_info = word_at(octets, 14 + v);
       if (tag_seen && octets.size() >= 18 + v) tag_seq = word_at(octets, 16 + v);
       if (length >= 20 + v) begin
-        trailer_seq = word_at(octets, length - 6);
-        trailer_info = word_at(octets, length - 4);
-        trailer_good = word_at(octets, length - 2) == PRP_SUFFIX &&
+        trailer_seq = word_at(octets, frame_end - 6);
+        trailer_info = word_at(octets, frame_end - 4);
+        trailer_good = word_at(octets, frame_end - 2) == PRP_SUFFIX &&
             int'(trailer_info[11:0]) == length - 14 - v;
       end
 

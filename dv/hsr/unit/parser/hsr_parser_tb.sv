@@ -105,7 +105,7 @@ module hsr_parser_tb;
         desc.seq,
         desc.bucket,
         desc.path,
-        desc.da_class,
+        int'(desc.da_class),
         desc.frame_config,
         desc.frame_parity
     );
@@ -124,7 +124,7 @@ module hsr_parser_tb;
         desc.path,
         desc.lan_id,
         desc.lsdu_size,
-        desc.da_class,
+        int'(desc.da_class),
         desc.hsr_tagged,
         desc.tag_good,
         desc.trailer_good,
@@ -516,6 +516,61 @@ module hsr_parser_tb;
     wait_plans("short frames");
   endtask
 
+  // Write the LSDU size into the tag or the trailer of a built frame
+  function automatic void put_lsdu(hsr_parser_frame frame, frame_kind_e kind, bit vlan, bit fcs,
+                                   logic [11:0] lsdu);
+    int index = kind == FRAME_HSR ? 14 + (vlan ? 4 : 0)
+        : frame.octets.size() - (fcs ? FCS_OCTETS : 0) - 4;
+    frame.octets[index]   = {frame.octets[index][7:4], lsdu[11:8]};
+    frame.octets[index+1] = lsdu[7:0];
+  endfunction
+
+  // Frames of 4,094 tap octets and more, around the 4,095-octet limit of N with and without
+  // the FCS and around the 8,191-octet limit of the tap count. Each length comes as a tagged
+  // or trailed frame whose LSDU size is N - 14 - V with N saturated, as one whose LSDU size
+  // is the whole length modulo 4,096, and as a plain frame.
+  task automatic test_long();
+    int lengths[] = '{4094, 4095, 4096, 4098, 4099, 4100, 4101, 4120, 8190, 8191, 8192, 8195, 8196};
+    frame_spec_t spec;
+    hsr_parser_frame frame;
+    table_units_ready = 1'b1;
+    for (int pass = 0; pass < 4; pass++) begin
+      bit fcs = pass % 2 == 0;
+      dmp_hsr_mode_e mode = pass < 2 ? MODE_HSR : MODE_PRP;
+      set_config(1'b1, mode, 1'b1, fcs);
+      foreach (lengths[index]) begin
+        for (int port = 0; port < PORTS; port++) begin
+          for (int variant = 0; variant < 3; variant++) begin
+            bit vlan = (index + variant) % 3 == 2;
+            int v = vlan ? 4 : 0;
+            int frame_end = lengths[index] - (fcs ? FCS_OCTETS : 0);
+            spec = plain_spec(
+                port,
+                variant == 2 ? FRAME_PLAIN : mode == MODE_HSR ? FRAME_HSR : FRAME_PRP,
+                vlan,
+                fcs
+            );
+            spec.da_kind = da_kind_e'((index + port) % 6);
+            spec.payload = frame_end - v - (variant == 2 ? 14 : 20);
+            frame = build(spec);
+            if (frame.octets.size() != lengths[index]) begin
+              fail($sformatf(
+                   "long frame of %0d octets built with %0d", lengths[index], frame.octets.size()));
+            end
+            if (variant == 0) begin
+              put_lsdu(frame, spec.kind, vlan, fcs,
+                       12'((frame_end > 4095 ? 4095 : frame_end) - 14 - v));
+            end
+            add_frame(port, frame, 14);
+          end
+        end
+      end
+      wait_plans($sformatf("long frames, mode %0d, FCS %0d", mode, fcs));
+      $display("%s: pass %0d, good tags %0d, good trailers %0d, %0d errors", test_name, pass,
+               seen_tag_good, seen_trailer_good, errors);
+    end
+  endtask
+
   // Frames that start before ready, and ready rising at the first beat
   task automatic test_ready();
     frame_spec_t spec;
@@ -610,6 +665,7 @@ module hsr_parser_tb;
       "hsr_parser_tap_rule": test_tap_rule();
       "hsr_parser_ready": test_ready();
       "hsr_parser_reset": test_reset();
+      "hsr_parser_long": test_long();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -670,6 +726,11 @@ module hsr_parser_tb;
       "hsr_parser_ready": begin
         require("ignored frames", reference[PORT_A].ignored_frames, 50);
         require("end descriptors", seen_ends, 500);
+      end
+      "hsr_parser_long": begin
+        require("good tags", seen_tag_good, 2 * 13 * PORTS);
+        require("good trailers", seen_trailer_good, 2 * 13 * PORTS);
+        require("bad tags", seen_bad_tag, 13 * PORTS);
       end
       "hsr_parser_reset": begin
         require("resets", resets, 80);
