@@ -71,6 +71,9 @@ module dmp_hsr_table_decide
 
   // Way choice on a miss
   logic                  [   NUM_WAYS-1:0] way_used_expired;
+  logic                  [   NUM_WAYS-1:0] way_key_expired;
+  logic                                    key_expired;
+  logic                  [   NUM_WAYS-1:0] way_spare;
   logic                  [   NUM_WAYS-1:0] way_oldest;
   logic                  [   NUM_WAYS-1:0] victim_onehot;
   logic                                    victim_by_age;
@@ -184,17 +187,24 @@ module dmp_hsr_table_decide
     end
   end
 
-  // Choose the way to insert into
+  // Pick a free way, else an expired one, else the oldest
   assign way_used_expired = way_expired_s2 & ~way_free_s2;
   always_comb begin
     if (|way_free_s2) begin
-      victim_onehot = lowest_way(way_free_s2);
+      way_spare = lowest_way(way_free_s2);
     end else if (|way_used_expired) begin
-      victim_onehot = lowest_way(way_used_expired);
+      way_spare = lowest_way(way_used_expired);
     end else begin
-      victim_onehot = way_oldest;
+      way_spare = way_oldest;
     end
   end
+
+  // Reuse the expired entry of the key, so that a later FORGET_TIME raise or stamp wrap cannot
+  // revive it beside the new one. Every insert does this, so no bucket holds two entries of a
+  // key and at most one way can match here.
+  assign way_key_expired = way_match_s2 & way_used_expired;
+  assign key_expired = |way_key_expired;
+  assign victim_onehot = key_expired ? way_key_expired : way_spare;
 
   assign victim_by_age = ~|way_free_s2 && ~|way_used_expired;
   assign victim_flags = flags_of(bucket_view_s2, victim_onehot);
@@ -267,7 +277,7 @@ module dmp_hsr_table_decide
   assign sweep_count_b = count_ways(sweep_free & sweep_unique_b);
 
   // Entry that an insert replaces
-  assign victim_leaves = lookup_active && !hit && !(|way_free_s2);
+  assign victim_leaves = lookup_active && !hit && (key_expired || !(|way_free_s2));
   assign victim_waiting = mode_hsr ? !(victim_flags.seen_a && victim_flags.seen_b)
       : victim_flags.seen_a ^ victim_flags.seen_b;
 
