@@ -499,6 +499,13 @@ package dmp_hsr_model_pkg;
       int way = -1;
       int oldest_age = -1;
       dmp_hsr_model_entry_t victim;
+
+      // The expired entry of the same key is replaced first, so a key never holds two ways
+      for (int w = 0; w < NUM_WAYS && way < 0; w++)
+      if (table_data[bucket][w].tag == tag && expired(table_data[bucket][w], cycle)) begin
+        way = w;
+        cover_hits["insert into the expired way of its own key"]++;
+      end
       for (int w = 0; w < NUM_WAYS && way < 0; w++) if (entry_free(table_data[bucket][w])) way = w;
       for (int w = 0; w < NUM_WAYS && way < 0; w++)
       if (expired(table_data[bucket][w], cycle)) way = w;
