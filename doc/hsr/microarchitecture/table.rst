@@ -152,6 +152,12 @@ the Murphi models of the table pass (see :doc:`../model_checking`).
 
 * A hit needs an entry that is not free, is not expired and has the same
   54-bit tag. A matching expired entry is treated as absent.
+* A token that misses and finds an expired entry with its tag inserts into
+  that way, ahead of any free way. Every insert does so, and no other write
+  adds a tag, so a bucket never holds two used entries with one tag. The
+  choice reuses the tag compare of the lookup, and at most one way can
+  qualify, so it adds one 2-to-1 multiplexer behind the compare and no
+  priority encoder.
 * A head token of a frame whose mode is PRP or whose ``cut_through`` is 0
   changes nothing and returns a result with ``valid`` = 0, so no head
   verdict is given. A disabled head token in HSR with cut-through returns
@@ -234,9 +240,11 @@ specification. The bound checker ``dmp_hsr_dup_table_checker`` keeps a
 shadow of the table and asserts that every decision sees the bucket that
 the earlier tokens left, one RAM access per cycle with reads even and
 write-backs odd, no token before ``ready``, that the initialization
-pass and the flush keep tokens out of the table, and that the sweeper takes
-at least every second maintenance slot and visits every bucket within
-2 x ``BUCKETS`` maintenance slots (``a_sweep_every_second_slot`` and
+pass and the flush keep tokens out of the table, that no bucket that a
+token reads or writes holds two used entries with one tag
+(``a_one_entry_per_key`` and ``a_write_one_entry_per_key``), and that the
+sweeper takes at least every second maintenance slot and visits every bucket
+within 2 x ``BUCKETS`` maintenance slots (``a_sweep_every_second_slot`` and
 ``a_bucket_visit_bound``). Run the tests with:
 
 .. code-block:: sh
@@ -271,8 +279,15 @@ at least every second maintenance slot and visits every bucket within
        rules, ``live_evict`` in PRP and HSR, an end token whose entry was
        evicted after its head token
    * - ``table_expire``
-     - An entry expiring between two copies, an end token whose entry was
-       swept after its head token
+     - An entry expiring between two copies, which the copy after expiry
+       replaces in its way, and an end token whose entry was swept after
+       its head token
+   * - ``table_forget_raise``
+     - ``FORGET_TIME`` 0, then raised to 1,000 after repeated inserts of one
+       key: two frames on A, copies on A and B in four adjacent slots, an own
+       key inserted twice from I after counter writes, and a take-back of a
+       head token that reused the expired entry. Each bucket holds one entry
+       of the key, and the copy after the raise sees it
    * - ``table_sweep``
      - Sweeper frees expired entries and counts ``unique_a`` and
        ``unique_b``, with a bucket of five entries seen on one LAN only

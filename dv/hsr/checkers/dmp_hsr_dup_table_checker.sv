@@ -61,7 +61,7 @@ module dmp_hsr_dup_table_checker
   // The sweeper visits every bucket within this many maintenance slots
   localparam int unsigned VISIT_BOUND = 2 * BUCKETS;
 
-  dmp_hsr_bucket_t                shadow_q          [BUCKETS];
+  dmp_hsr_bucket_t                shadow_q           [BUCKETS];
   logic            [ BUCKETS-1:0] shadow_known_q;
   logic                           slot_odd_q;
   logic            [NUM_WAYS-1:0] way_live_s2;
@@ -69,9 +69,23 @@ module dmp_hsr_dup_table_checker
   logic                           maint_token;
   logic                           maint_read_q;
   int unsigned                    maint_count_q;
-  int unsigned                    visit_count_q     [BUCKETS];
+  int unsigned                    visit_count_q      [BUCKETS];
   logic            [ BUCKETS-1:0] visited_q;
   int unsigned                    visit_gap;
+  logic                           view_keys_apart_s2;
+  logic                           next_keys_apart_s2;
+
+  // Check that no two used ways of a bucket hold one tag
+  function automatic logic keys_apart(input dmp_hsr_bucket_t bucket);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      for (int other = way + 1; other < NUM_WAYS; other++) begin
+        if (bucket[way].flags != '0 && bucket[other].flags != '0
+            && bucket[way].tag == bucket[other].tag)
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // Track the slot phase from ready
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,6 +111,8 @@ module dmp_hsr_dup_table_checker
   end
 
   assign way_live_s2 = way_match_s2 & ~way_free_s2 & ~way_expired_s2;
+  assign view_keys_apart_s2 = keys_apart(bucket_view_s2);
+  assign next_keys_apart_s2 = keys_apart(bucket_next_s2);
 
   // Count maintenance slots and note the slot of each sweep visit
   assign maint_token = sched_table_token_s0.valid && sched_table_token_s0.kind == KIND_MAINT;
@@ -178,11 +194,20 @@ module dmp_hsr_dup_table_checker
       valid_s2 && bucket_write_s2, 2
   ));
 
-  // At most one live entry per key, and free entries written as zero
+  // At most one entry per key, live or expired, so that no change of FORGET_TIME and no
+  // stamp wrap can give a key two live entries. Free entries are written as zero.
   a_one_live_entry :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s2 && table_open_s2 |-> $onehot0(
       way_live_s2
   ));
+
+  a_one_entry_per_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s2 && table_open_s2 |-> view_keys_apart_s2);
+
+  a_write_one_entry_per_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s2 && bucket_write_s2 |-> next_keys_apart_s2);
 
   a_free_entry_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -279,6 +304,7 @@ module dmp_hsr_dup_table_checker
     way_used_expired_s2 = way_expired_s2 & ~way_free_s2;
     way_hit_expired_s2  = way_match_s2 & way_used_expired_s2;
     if (hit) lookup_outcome = LOOKUP_HIT;
+    else if (|way_hit_expired_s2) lookup_outcome = LOOKUP_INSERT_EXPIRED;
     else if (|way_free_s2) lookup_outcome = LOOKUP_INSERT_FREE;
     else if (|way_used_expired_s2) lookup_outcome = LOOKUP_INSERT_EXPIRED;
     else lookup_outcome = LOOKUP_INSERT_EVICT;

@@ -116,14 +116,25 @@ package dmp_hsr_table_reference_pkg;
       if (live_eviction && waiting) events.live_evict = 1;
     endfunction
 
-    // Insert into the lowest free way, else the lowest expired, else the oldest
+    // Insert into the expired way of the key, else the lowest free way, else the lowest
+    // expired, else the oldest
     function int insert(int unsigned bucket, bit [47:0] sa, bit [15:0] seq, bit prp);
       int        chosen;
       bit [15:0] oldest_age;
       bit [15:0] age;
       chosen = -1;
       for (int way = WAYS - 1; way >= 0; way--) begin
-        if (!table_entries[bucket][way].used) chosen = way;
+        if (table_entries[bucket][way].used && table_entries[bucket][way].sa == sa
+            && table_entries[bucket][way].seq == seq) begin
+          chosen = way;
+        end
+      end
+      if (chosen >= 0) begin
+        count_leaving(table_entries[bucket][chosen], 0, prp);
+      end else begin
+        for (int way = WAYS - 1; way >= 0; way--) begin
+          if (!table_entries[bucket][way].used) chosen = way;
+        end
       end
       if (chosen < 0) begin
         for (int way = WAYS - 1; way >= 0; way--) begin

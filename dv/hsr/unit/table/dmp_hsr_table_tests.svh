@@ -576,7 +576,7 @@ task automatic test_expire();
     expect_result("copy after expiry", end_id, 0, dest_of(0, 0, 1), EDIT_STRIP, REASON_ACCEPT);
     if (mode == MODE_HSR) check(result_of(head_id).forward, "forwarded again after expiry");
     read_bucket(bucket_of(key), data);
-    check(ways_holding(data, key) inside {[1 : 2]}, "one new entry beside the expired one");
+    check(ways_holding(data, key) == 1, "new entry in the way of the expired one");
   end
 
   // End token of a frame whose entry was swept after its head token
@@ -1487,6 +1487,132 @@ task automatic test_stamp_wrap();
   set_config(FORGET_TIME_RESET, 0);
 endtask
 
+// Wait until the sweeper has just passed a bucket, so that it leaves the bucket alone for
+// almost a whole round
+task automatic wait_sweep_past(int unsigned bucket);
+  int unsigned distance;
+  forever begin
+    distance = (u_dut.u_control.sweep_address_q + BUCKETS - bucket) % BUCKETS;
+    if (distance >= 2 && distance <= 50) break;
+    wait_cycles(1);
+  end
+endtask
+
+// Sum the unique counts of some results
+function automatic int unsigned unique_sum(int ids[$]);
+  int unsigned sum;
+  sum = 0;
+  foreach (ids[index]) begin
+    sum += result_of(ids[index]).events.unique_a + result_of(ids[index]).events.unique_b;
+  end
+  return sum;
+endfunction
+
+// Insert keys again while their entries are expired, then raise FORGET_TIME
+task automatic test_forget_raise();
+  key_t                   key;
+  key_t                   own_key;
+  frame_t                 frame;
+  longint                 start;
+  int                     head_id;
+  int                     end_id;
+  int                     ids     [$];
+  int unsigned            bucket;
+  bit              [47:0] own_sa;
+  dmp_hsr_bucket_t        data;
+
+  // Send one key twice on A while every entry is expired at once
+  $display("cycle %0d: one key twice on A with forget time 0, then a raise", cycle);
+  set_config(0, 0);
+  key = '{sa: 48'h0a00_0000_4242, seq: 16'h1234};
+  bucket = bucket_of(key);
+  wait_sweep_past(bucket);
+  for (int index = 0; index < 2; index++) begin
+    run_frame(default_frame(0, key), head_id, end_id);
+    expect_result("expired copy on A, head", head_id, 1, '0, EDIT_NONE, REASON_ACCEPT);
+    expect_result("expired copy on A, end", end_id, 0, dest_of(0, 0, 1), EDIT_STRIP, REASON_ACCEPT);
+    ids.push_back(head_id);
+    ids.push_back(end_id);
+    wait_cycles(200);
+  end
+  check(unique_sum(ids) == 3, $sformatf(
+        "three reused entries seen on A count unique, counted %0d", unique_sum(ids)));
+  read_bucket(bucket, data);
+  check(ways_holding(data, key) == 1, $sformatf(
+        "one entry of the key, found %0d", ways_holding(data, key)));
+  check(flags_of_key(data, key) == 6'b100010, "entry of the last end token");
+  set_config(1000, 0);
+  run_frame(default_frame(1, key), head_id, end_id);
+  expect_result("copy on B after the raise, head", head_id, 1, '0, EDIT_NONE, REASON_ACCEPT);
+  expect_result("copy on B after the raise, end", end_id, 0, '0, EDIT_NONE, REASON_DUPLICATE);
+  read_bucket(bucket, data);
+  check(ways_holding(data, key) == 1, "still one entry after the raise");
+
+  // Place copies on A and B in four adjacent slots, each decision taking the write-back
+  $display("cycle %0d: copies in adjacent slots with forget time 0, then a raise", cycle);
+  set_config(0, 0);
+  bucket = (u_dut.u_control.sweep_address_q + BUCKETS - 2) % BUCKETS;
+  key = key_in_bucket(48'h0a00_0000_5353, bucket, 6'd17);
+  start = slot_cycle(0, cycle + 30);
+  send_frame(frame_at(0, key, start, start + 4), head_id, end_id);
+  send_frame(frame_at(1, key, start, start + 4), head_id, end_id);
+  wait_idle();
+  read_bucket(bucket, data);
+  check(ways_holding(data, key) == 1, $sformatf(
+        "one entry after four forwarded inserts, found %0d", ways_holding(data, key)));
+  check(flags_of_key(data, key) == 6'b010010, "entry of the B-end token");
+  set_config(1000, 0);
+  run_frame(default_frame(0, key), head_id, end_id);
+  expect_result("copy on A after the raise, end", end_id, 0, '0, EDIT_NONE, REASON_DUPLICATE);
+
+  // Insert an own key twice from I, writing the counter before each frame
+  $display("cycle %0d: own key inserted twice with forget time 0, then a raise", cycle);
+  set_config(0, 0);
+  own_sa  = 48'h0a00_0000_6464;
+  bucket  = (u_dut.u_control.sweep_address_q + BUCKETS - 2) % BUCKETS;
+  own_key = key_in_bucket(own_sa, bucket, 6'd33);
+  for (int index = 0; index < 2; index++) begin
+    seq_write_value = own_key.seq;
+    seq_write_at = cycle + 1;
+    wait_cycles(30);
+    frame = default_frame(2, '{sa: own_sa, seq: 16'h0000});
+    run_frame(frame, head_id, end_id);
+    check(result_of(end_id).seq == own_key.seq, "frame from I took the written SeqNr");
+  end
+  read_bucket(bucket, data);
+  check(ways_holding(data, own_key) == 1, $sformatf(
+        "one own entry, found %0d", ways_holding(data, own_key)));
+  check(flags_of_key(data, own_key) == 6'b001111, "own entry flags");
+  set_config(1000, 0);
+  run_frame(default_frame(0, own_key), head_id, end_id);
+  expect_result("own copy after the raise, head", head_id, 0, '0, EDIT_NONE, REASON_OWN);
+  expect_result("own copy after the raise, end", end_id, 0, '0, EDIT_NONE, REASON_OWN);
+
+  // Take back a head token that reused the expired entry of its key
+  $display("cycle %0d: take-back after reuse of an expired entry, then a raise", cycle);
+  set_config(2, 0);
+  key = '{sa: 48'h0a00_0000_7575, seq: 16'h2345};
+  bucket = bucket_of(key);
+  wait_sweep_past(bucket);
+  run_frame(default_frame(0, key), head_id, end_id);
+  expect_result("first copy on A", end_id, 0, dest_of(0, 0, 1), EDIT_STRIP, REASON_ACCEPT);
+  wait_cycles(int'(2 * UNIT) + 50);
+  frame = default_frame(0, key);
+  frame.mac_error = 1;
+  run_frame(frame, head_id, end_id);
+  expect_result("errored copy after expiry, head", head_id, 1, '0, EDIT_NONE, REASON_ACCEPT);
+  check(result_of(head_id).events.unique_a == 1, "reused entry seen on A counts unique");
+  read_bucket(bucket, data);
+  check(ways_holding(data, key) == 0, $sformatf(
+        "take-back leaves no entry of the key, found %0d", ways_holding(data, key)));
+  set_config(1000, 0);
+  run_frame(default_frame(1, key), head_id, end_id);
+  expect_result("copy on B after the raise, head", head_id, 1, '0, EDIT_NONE, REASON_ACCEPT);
+  expect_result("copy on B after the raise, end", end_id, 0, dest_of(0, 0, 1), EDIT_STRIP,
+                REASON_ACCEPT);
+  set_config(FORGET_TIME_RESET, 0);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "table_init": test_init();
@@ -1507,6 +1633,7 @@ task automatic run_test(string name);
     "table_model_cases": test_model_cases();
     "table_slot_pairs": test_slot_pairs();
     "table_stamp_wrap": test_stamp_wrap();
+    "table_forget_raise": test_forget_raise();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
