@@ -158,6 +158,46 @@ virtual class dmp_hsr_corner_test extends dmp_hsr_top_test;
                 ));
   endfunction
 
+  // End verdict with its edit and LSDU size as well
+  function void expect_end_edit(string what, int port, dmp_hsr_tap_job job, bit [2:0] dest,
+                                dmp_hsr_edit_e edit, dmp_hsr_reason_e reason,
+                                bit [LSDU_W-1:0] lsdu_size = '0);
+    corner_end_seen_t seen;
+    hand_checks++;
+    if (!end_of(port, job, seen)) hand_fail($sformatf("%s: no end verdict", what));
+    else if (seen.dest != dest || seen.edit != edit || seen.reason != reason ||
+             seen.lsdu_size != lsdu_size)
+      hand_fail($sformatf(
+                "%s: end verdict dest %03b edit %0d %s size %0d, expected dest %03b edit %0d %s size %0d",
+                what,
+                seen.dest,
+                seen.edit,
+                seen.reason.name(),
+                seen.lsdu_size,
+                dest,
+                edit,
+                reason.name(),
+                lsdu_size
+                ));
+  endfunction
+
+  // No verdict in the cycle that a kept descriptor would have given one
+  function void expect_no_end(string what, int port, dmp_hsr_tap_job job);
+    hand_checks++;
+    if (ends_seen[port].exists(job.tlast_cycle + END_LATENCY))
+      hand_fail($sformatf(
+                "%s: end verdict in cycle %0d, expected none", what, job.tlast_cycle + END_LATENCY
+                ));
+  endfunction
+
+  function void expect_head_lost(string what, int port, dmp_hsr_tap_job job);
+    hand_checks++;
+    if (heads_seen[port].exists(job.seq_cycle + HEAD_LATENCY))
+      hand_fail($sformatf(
+                "%s: head verdict in cycle %0d, expected none", what, job.seq_cycle + HEAD_LATENCY
+                ));
+  endfunction
+
   // Counters as the block holds them; the monitor also compares each with the model
   task read_counter(dmp_hsr_counter_e counter, output bit [31:0] value);
     env.host.read(REG_COUNTERS + 12'(4 * int'(counter)), value);
