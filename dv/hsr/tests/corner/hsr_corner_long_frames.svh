@@ -16,8 +16,11 @@ class hsr_corner_long_frames extends dmp_hsr_corner_test;
 
   // Tagged or trailed frame of a tap length whose LSDU size field holds a chosen value
   function dmp_hsr_model_octets_t sized(bit prp, int port, bit [47:0] source, bit [15:0] seq,
-                                        int tap_octets, int lsdu_size, bit [3:0] path);
+                                        int tap_octets, int lsdu_size, bit [3:0] path,
+                                        bit vlan = 1'b0);
     dmp_hsr_frame result = frame(prp ? ENCAP_PRP : ENCAP_HSR, source, seq, tap_octets);
+    result.vlan_tagged = vlan;
+    result.vid = 12'd9;
     result.path = path;
     result.lan_id = port == PORT_A ? LAN_ID_A : LAN_ID_B;
     result.lsdu_error = lsdu_size - result.lsdu_size();
@@ -40,15 +43,16 @@ class hsr_corner_long_frames extends dmp_hsr_corner_test;
   // One key on a first port and then on the other, with a frame from I beside the first
   task copies(bit prp, int first_port, bit [15:0] seq, int tap_octets, int lsdu_size, bit vlan);
     int second_port = first_port == PORT_A ? PORT_B : PORT_A;
-    bit good = lsdu_size == counted_length(tap_octets) - 14;
+    bit good = lsdu_size == counted_length(tap_octets) - 14 - (vlan ? 4 : 0);
     longint start = env.cycle() + 8;
     dmp_hsr_tap_job first;
     dmp_hsr_tap_job second;
     dmp_hsr_tap_job from_i;
     string what = $sformatf(
-        "%s FCS %0d, %0d octets, size %0d, first on %s",
+        "%s FCS %0d VLAN %0d, %0d octets, size %0d, first on %s",
         prp ? "PRP" : "HSR",
         fcs,
+        vlan,
         tap_octets,
         lsdu_size,
         first_port == PORT_A ? "A" : "B"
@@ -57,7 +61,18 @@ class hsr_corner_long_frames extends dmp_hsr_corner_test;
     first = env.send_at(
         first_port,
         sized(
-            prp, first_port, node(140), seq, tap_octets, lsdu_size, {3'd0, first_port == PORT_B}
+            prp,
+            first_port,
+            node(
+                140
+            ),
+            seq,
+            tap_octets,
+            lsdu_size,
+            {
+              3'd0, first_port == PORT_B
+            },
+            vlan
         ),
         start
     );
@@ -65,7 +80,18 @@ class hsr_corner_long_frames extends dmp_hsr_corner_test;
     second = env.send_at(
         second_port,
         sized(
-            prp, second_port, node(140), seq, tap_octets, lsdu_size, {3'd0, second_port == PORT_B}
+            prp,
+            second_port,
+            node(
+                140
+            ),
+            seq,
+            tap_octets,
+            lsdu_size,
+            {
+              3'd0, second_port == PORT_B
+            },
+            vlan
         ),
         start + (tap_octets + 1) / 2 + 40
     );
@@ -157,13 +183,19 @@ class hsr_corner_long_frames extends dmp_hsr_corner_test;
       fcs = mode[0];
       env.configure(prp, 1'b1, fcs);
       foreach (lengths[i]) begin
-        int good_size = counted_length(lengths[i]) - 14;
-        int true_size = lengths[i] - (fcs ? FCS_OCTETS : 0) - 14;
-        int bad_size = true_size != good_size ? true_size % 4096 : good_size - 1;
-        copies(prp, i % 2 == 0 ? PORT_A : PORT_B, seq++, lengths[i], good_size, 1'b0);
-        copies(prp, i % 2 == 0 ? PORT_B : PORT_A, seq++, lengths[i], bad_size, 1'b1);
+        for (int vlan = 0; vlan < 2; vlan++) begin
+          int good_size = counted_length(lengths[i]) - 14 - 4 * vlan;
+          int true_size = lengths[i] - (fcs ? FCS_OCTETS : 0) - 14 - 4 * vlan;
+          int bad_size = true_size != good_size ? true_size % 4096 : good_size - 1;
+          bit a_first = (i + vlan) % 2 == 0;
+          copies(prp, a_first ? PORT_A : PORT_B, seq++, lengths[i], good_size, vlan[0]);
+          copies(prp, a_first ? PORT_B : PORT_A, seq++, lengths[i], bad_size, vlan[0]);
+        end
       end
-      settle($sformatf("%s FCS %0d: tap lengths 4,094 to 4,100 and 4,200", prp ? "PRP" : "HSR", fcs
+      settle($sformatf(
+             "%s FCS %0d: tap lengths 4,094 to 4,100 and 4,200, with and without VLAN tag",
+             prp ? "PRP" : "HSR",
+             fcs
              ));
     end
     progress($sformatf("%0d keys with a good size, %0d with a bad size", good_sizes, bad_sizes));
