@@ -34,6 +34,9 @@ module dmp_supervision_checker
   // have acted, and while no token at S5 in s - 3 to s - 1 wrote the entry.
   localparam int unsigned FLAG_SETTLE = 3;
 
+  // A record leaves on sup_queue_valid three cycles after the cycle that raised it
+  localparam int unsigned RECORD_DELAY = 3;
+
   logic                   ready_q;
   logic [      SUB_W-1:0] sweep_previous_q;
   logic [      SUB_W-1:0] sweep_next_index;
@@ -166,25 +169,28 @@ module dmp_supervision_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frame_alarm_paired);
 
   // Check that queue timestamps never fall while the time of day does not
-  logic [TOD_W-1:0] last_record_time;
-  logic [TOD_W-1:0] last_tod;
-  logic             time_stepped_back;
+  logic [       TOD_W-1:0] last_record_time;
+  logic [       TOD_W-1:0] last_tod;
+  logic [RECORD_DELAY-1:0] step_back_q;
+  logic                    time_stepped_back;
 
+  // Follow steps on the time line of the raising cycles, so that a step between a record's
+  // raise and its exit still excuses the next lower timestamp
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_record_time  <= '0;
       last_tod          <= '0;
+      step_back_q       <= '0;
       time_stepped_back <= 1'b1;
     end else if (reset_seen) begin
       last_tod <= tod_ns;
-      if (tod_ns < last_tod) begin
-        time_stepped_back <= 1'b1;
-      end
+      step_back_q <= {step_back_q[RECORD_DELAY-2:0], tod_ns < last_tod};
       if (sup_queue_valid != '0) begin
         for (int position = 0; position < RECORDS_PER_CYCLE; position++) begin
           if (sup_queue_valid[position]) begin
             timestamps_never_decrease :
-            assert (time_stepped_back || sup_queue_record[position].timestamp >= last_record_time)
+            assert (time_stepped_back || step_back_q[RECORD_DELAY-1]
+                || sup_queue_record[position].timestamp >= last_record_time)
             else
               $error(
                   "record timestamp %0d is below the previous %0d",
@@ -194,7 +200,9 @@ module dmp_supervision_checker
             last_record_time <= sup_queue_record[position].timestamp;
           end
         end
-        time_stepped_back <= tod_ns < last_tod;
+        time_stepped_back <= 1'b0;
+      end else if (step_back_q[RECORD_DELAY-1]) begin
+        time_stepped_back <= 1'b1;
       end
     end
   end

@@ -25,6 +25,9 @@ class dmp_scoreboard;
   int clears_checked;
   longint unsigned last_record_ts;
   bit have_record_ts;
+  longint last_record_raised;
+  longint step_back_cycles[$];
+  bit record_stepped_back;
   longint unsigned lateness_max_ns;
   int irq_checked;
   int irq_expected[$];
@@ -198,6 +201,7 @@ class dmp_scoreboard;
     coverage.before_step(c, obs);
     model.step(c, obs);
     coverage.after_step(c, obs);
+    if (model.tod_now < model.tod_previous) step_back_cycles.push_back(c);
 
     // Outputs held low in reset and for two cycles after
     if (!obs.rst_n || c < model.reset_rise + RESET_SYNC_CYCLES) begin
@@ -253,10 +257,16 @@ class dmp_scoreboard;
            record.timestamp,
            record.raised
            ));
-    if (have_record_ts && timestamp < last_record_ts && !record.time_stepped)
+
+    // Excuse a lower timestamp only for a backward step after the previous record's raise
+    while (step_back_cycles.size() != 0 && step_back_cycles[0] <= last_record_raised)
+    void'(step_back_cycles.pop_front());
+    record_stepped_back = step_back_cycles.size() != 0 && step_back_cycles[0] <= record.raised;
+    if (have_record_ts && timestamp < last_record_ts && !record_stepped_back)
       fail(c, $sformatf(
            "queue timestamp 0x%016h below the previous 0x%016h", timestamp, last_record_ts));
     last_record_ts = timestamp;
+    last_record_raised = record.raised;
     have_record_ts = 1'b1;
     if (record.kind == RECORD_ALARM) begin
       alarms_checked++;

@@ -603,7 +603,7 @@ virtual class dmp_corner_test;
     longint unsigned deadline;
     if (entry.timestamp != entry.expected.timestamp) record_mismatches++;
     if (records_read.size() != 0 && entry.timestamp < last_record_ts &&
-        !entry.expected.time_stepped)
+        !env.scoreboard.record_stepped_back)
       record_decreases++;
     last_record_ts = entry.timestamp;
     if (entry.info[16] != RECORD_ALARM || entry.expected.time_stepped) return;
