@@ -39,6 +39,7 @@ package dmp_corner_tests_pkg;
   `include "corner_host_random_apb.svh"
   `include "corner_review_rtl.svh"
   `include "corner_queue_entry.svh"
+  `include "corner_tod_step_back.svh"
 
   function automatic dmp_corner_test create_corner_test(string name, dmp_env env);
     case (name)
@@ -156,6 +157,10 @@ package dmp_corner_tests_pkg;
       end
       "corner_review_rtl": begin
         corner_review_rtl test = new(env, name);
+        return test;
+      end
+      "corner_tod_step_back": begin
+        corner_tod_step_back test = new(env, name);
         return test;
       end
       default: return null;
