@@ -39,6 +39,7 @@ module dmp_hsr_scheduler
   dmp_hsr_end_desc_t  [ NUM_TAPS-1:0]             end_desc_q;
   logic               [ NUM_TAPS-1:0]             end_capture;
   logic               [ NUM_TAPS-1:0]             end_issue;
+  logic               [ NUM_RING-1:0]             end_head_pending_q;
 
   // Token register
   logic                                           maint_issue;
@@ -85,11 +86,10 @@ module dmp_hsr_scheduler
     end
   end
 
-  // Find a head still pending when the end of its frame leaves
+  // Find a head still pending when the end of its own frame leaves
   always_comb begin
     for (int port = 0; port < NUM_RING; port++) begin
-      head_overtaken[port] = end_issue[port] && head_pending_q[port]
-          && (head_desc_q[port].frame_parity == end_desc_q[port].frame_parity);
+      head_overtaken[port] = end_issue[port] && end_head_pending_q[port];
     end
   end
 
@@ -164,6 +164,25 @@ module dmp_hsr_scheduler
       for (int port = 0; port < NUM_TAPS; port++) begin
         if (end_capture[port]) begin
           end_desc_q[port] <= parser_sched_end_p2[port];
+        end
+      end
+    end
+  end
+
+  // Pair each pending end descriptor of A and B with the head descriptor of its own frame.
+  // With head_sent that head was captured no later than the end, and no later head can come
+  // before the end is captured, so the head pending after that edge is its own. The pairing
+  // holds until that head leaves, whatever descriptors of the port were lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_head_pending_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_RING; port++) begin
+        if (end_capture[port]) begin
+          end_head_pending_q[port] <= parser_sched_end_p2[port].head_sent
+              && (head_capture[port] || (head_pending_q[port] && !head_issue[port]));
+        end else if (head_issue[port]) begin
+          end_head_pending_q[port] <= 1'b0;
         end
       end
     end

@@ -89,13 +89,19 @@ descriptor lacks at 0. ``head_done`` of a head token is 0.
 Runt frames
 -----------
 
-When an end token of A or B is loaded while the head descriptor of the same
-port is still pending with the same ``frame_parity``, the end token gets
-``head_done`` = 0 and the pending head is marked. Its token later gets
-``frame_ended`` = 1. In every other case an end token gets ``head_done`` equal
-to ``head_sent`` of its descriptor, and a head token gets ``frame_ended`` = 0.
-The parity keeps the head of the next frame from being marked by the end of
-the previous one.
+An end descriptor of A or B with ``head_sent`` is paired with the head
+descriptor of its own frame. That head was captured no later than the end
+descriptor, and the head of a later frame cannot come before it, so the head
+pending after the edge that captures the end descriptor is its own. The flop
+``end_head_pending_q`` of the port records this at that edge and clears when
+that head leaves. When the end token is loaded while its own head is still
+pending, the end token gets ``head_done`` = 0 and the pending head is marked.
+Its token later gets ``frame_ended`` = 1. In every other case an end token
+gets ``head_done`` equal to ``head_sent`` of its descriptor, and a head token
+gets ``frame_ended`` = 0. An end descriptor without ``head_sent`` marks no
+head, and a head that arrives while an end descriptor waits belongs to a
+later frame, so the pairing holds whatever descriptors of the port were lost
+to the tap rule.
 
 Maintenance slot
 ----------------
@@ -120,7 +126,9 @@ first slot of its kind at or after t + 4 with the matching ``slot_wait`` (0 to
 descriptor arrives while its pending register is held, that the
 maintenance token comes in every period and carries the host read that was
 taken, and that a waiting read is taken in every maintenance slot that does
-not follow a read.
+not follow a read. For ``head_done`` and ``frame_ended`` it numbers the head
+descriptors of each port and pairs an end descriptor with ``head_sent`` with
+the last of them.
 
 The SymbiYosys job ``dv/formal/dmp_hsr_slots.sby`` proves the scheduler and
 ``dmp_hsr_verdict`` together, with the table replaced by a three-cycle delay

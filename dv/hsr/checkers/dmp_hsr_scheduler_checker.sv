@@ -38,6 +38,13 @@ module dmp_hsr_scheduler_checker
   logic              [ NUM_RING-1:0]             expect_ended_q;
   logic              [ NUM_RING-1:0]             head_overtaken;
 
+  // Reference pairing: each head descriptor of a port takes the next number, and an end
+  // descriptor with head_sent names the last head of its port, which is its own
+  int unsigned                                   head_count_q      [NUM_RING];
+  int unsigned                                   expect_head_id_q  [NUM_RING];
+  logic              [ NUM_RING-1:0]             expect_own_head_q;
+  int unsigned                                   expect_own_id_q   [NUM_RING];
+
   // Reference token of the current cycle
   logic              [NUM_LANES-1:0]             due_q;
   logic              [   WAIT_W-1:0]             due_wait_q;
@@ -94,8 +101,28 @@ module dmp_hsr_scheduler_checker
     end
     for (int port = 0; port < NUM_RING; port++) begin
       head_overtaken[port] = lane_due[int'(KIND_A_END)+port] && expect_pending_q[port]
-          && (expect_desc_q[port].frame_parity
-              == expect_desc_q[int'(KIND_A_END)+port].frame_parity);
+          && expect_own_head_q[port] && (expect_head_id_q[port] == expect_own_id_q[port]);
+    end
+  end
+
+  // Number the heads and name the own head of each end descriptor
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_count_q      <= '{default: 0};
+      expect_head_id_q  <= '{default: 0};
+      expect_own_head_q <= '0;
+      expect_own_id_q   <= '{default: 0};
+    end else begin
+      for (int port = 0; port < NUM_RING; port++) begin
+        if (lane_capture[port]) begin
+          head_count_q[port]     <= head_count_q[port] + 1;
+          expect_head_id_q[port] <= head_count_q[port] + 1;
+        end
+        if (lane_capture[int'(KIND_A_END)+port]) begin
+          expect_own_head_q[port] <= parser_sched_end_p2[port].head_sent;
+          expect_own_id_q[port]   <= head_count_q[port] + (lane_capture[port] ? 1 : 0);
+        end
+      end
     end
   end
 
