@@ -245,6 +245,7 @@ package dmp_hsr_top_tests_pkg;
   `include "hsr_top_way_choice.svh"
   `include "hsr_top_enable_toggle.svh"
   `include "hsr_top_reset_random.svh"
+  `include "hsr_top_random_limits.svh"
 
   function automatic dmp_hsr_top_test create_test(string name, dmp_hsr_env env);
     case (name)
@@ -330,6 +331,10 @@ package dmp_hsr_top_tests_pkg;
       end
       "hsr_top_reset_random": begin
         hsr_top_reset_random test = new(env);
+        return test;
+      end
+      "hsr_top_random_limits": begin
+        hsr_top_random_limits test = new(env);
         return test;
       end
       default: return null;
