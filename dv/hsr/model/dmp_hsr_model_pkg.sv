@@ -311,6 +311,7 @@ package dmp_hsr_model_pkg;
     bit flush_active;
     longint flush_cycle;
     bit flush_written_now;
+    bit [FORGET_W-1:0] forget_decided;
 
     // Host table read and the maintenance slot that carries it
     bit read_pending;
@@ -461,7 +462,7 @@ package dmp_hsr_model_pkg;
     // Table access
     function bit expired(dmp_hsr_model_entry_t entry, longint cycle);
       bit [AGE_W-1:0] age = stamp_at(cycle) - entry.age;
-      return !entry_free(entry) && age >= AGE_W'(regs.forget_time);
+      return !entry_free(entry) && age >= AGE_W'(forget_decided);
     endfunction
 
     function int lookup(int bucket, bit [TAG_W-1:0] tag, longint cycle);
@@ -563,6 +564,13 @@ package dmp_hsr_model_pkg;
       flush_written_now = sample.psel && sample.penable && sample.pready && sample.pwrite &&
           !sample.pslverr && sample.paddr == REG_TABLE_CMD && sample.pwdata[17] &&
           !sample.pwdata[16];
+
+      // A FORGET_TIME write whose access cycle is this one or the next is in force in the
+      // decision cycle of this slot, two cycles later
+      forget_decided = regs.forget_time;
+      if (sample.psel && sample.pwrite && sample.paddr == REG_FORGET_TIME && sample.pstrb == 4'hF &&
+          sample.pwdata[APB_DATA_W-1:FORGET_W] == '0)
+        forget_decided = sample.pwdata[FORGET_W-1:0];
       decide_tokens(cycle);
       if (flush_active && cycle >= flush_cycle + FLUSH_CYCLES) begin
         flush_active = 1'b0;
