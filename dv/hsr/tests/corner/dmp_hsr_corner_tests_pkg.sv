@@ -37,6 +37,7 @@ package dmp_hsr_corner_tests_pkg;
   `include "hsr_corner_flush_edge.svh"
   `include "hsr_corner_cover_gaps.svh"
   `include "hsr_corner_long_frames.svh"
+  `include "hsr_corner_lost_descriptors.svh"
   `include "hsr_corner_forget_raise.svh"
 
   function automatic dmp_hsr_corner_test create_corner_test(string name, dmp_hsr_env env);
@@ -143,6 +144,10 @@ package dmp_hsr_corner_tests_pkg;
       end
       "hsr_corner_long_frames": begin
         hsr_corner_long_frames test = new(env, name);
+        return test;
+      end
+      "hsr_corner_lost_descriptors": begin
+        hsr_corner_lost_descriptors test = new(env, name);
         return test;
       end
       "hsr_corner_forget_raise": begin
