@@ -246,6 +246,7 @@ package dmp_hsr_top_tests_pkg;
   `include "hsr_top_enable_toggle.svh"
   `include "hsr_top_reset_random.svh"
   `include "hsr_top_random_limits.svh"
+  `include "hsr_top_random_forget.svh"
 
   function automatic dmp_hsr_top_test create_test(string name, dmp_hsr_env env);
     case (name)
@@ -335,6 +336,10 @@ package dmp_hsr_top_tests_pkg;
       end
       "hsr_top_random_limits": begin
         hsr_top_random_limits test = new(env);
+        return test;
+      end
+      "hsr_top_random_forget": begin
+        hsr_top_random_forget test = new(env);
         return test;
       end
       default: return null;
