@@ -224,7 +224,9 @@ module dmp_hsr_table_decide
   assign end_own = hit && hit_own;
   assign end_forward = !end_own && !head_was_decided && (!hit || !hit_sent);
   assign end_deliver = !hit || (!end_own && !hit_delivered);
-  assign end_seen_before = hit && hit_seen && !(head_was_decided && head_set_seen_s2);
+  // Judge seen-before from the head token's lookup when it decided, because the entry that it
+  // saw can have expired or been replaced by the end token
+  assign end_seen_before = head_was_decided ? !head_set_seen_s2 : hit && hit_seen;
 
   // End token of the interlink
   assign end_i_add = enabled && kind_i_end && !mac_error && !link_local

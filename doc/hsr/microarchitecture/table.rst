@@ -186,6 +186,10 @@ the Murphi models of the table pass (see :doc:`../model_checking`).
 * In PRP a copy whose own LAN flag is already set counts ``multi``, and a
   copy that finds ``delivered`` set without its own LAN flag counts
   ``duplicate``.
+* A good HSR end token whose head token decided counts ``multi`` when the
+  head token found its own ``seen`` bit already set, which the head outcome
+  holds. The entry that the head token saw can expire or be replaced before
+  the end token, so the end token's own lookup does not decide this.
 * A freed entry is written as all zeros, so a host read shows tag, flags and
   stamp 0 for every free way.
 * The end verdict carries the frame's own SeqNr when the frame has one (a
@@ -280,8 +284,9 @@ within 2 x ``BUCKETS`` maintenance slots (``a_sweep_every_second_slot`` and
        evicted after its head token
    * - ``table_expire``
      - An entry expiring between two copies, which the copy after expiry
-       replaces in its way, and an end token whose entry was swept after
-       its head token
+       replaces in its way, an end token whose entry was swept after its
+       head token, and a second copy on B whose entry expires between its
+       head and end tokens and which counts ``multi``
    * - ``table_forget_raise``
      - ``FORGET_TIME`` 0, then raised to 1,000 after repeated inserts of one
        key: two frames on A, copies on A and B in four adjacent slots, an own

@@ -336,8 +336,8 @@ package dmp_hsr_table_reference_pkg;
             end else begin
               forward = !head_decided && (way < 0 || !sent_of(table_entries[bucket][way], other));
               deliver = way < 0 || !table_entries[bucket][way].delivered;
-              seen_before = way >= 0 && seen_of(table_entries[bucket][way], side) &&
-                  !(head_decided && head.set_seen);
+              seen_before = head_decided ? !head.set_seen :
+                  way >= 0 && seen_of(table_entries[bucket][way], side);
               events.multi = seen_before;
               events.duplicate = !seen_before && way >= 0 && table_entries[bucket][way].delivered;
               if (way < 0) begin

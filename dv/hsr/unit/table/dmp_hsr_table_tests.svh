@@ -591,6 +591,20 @@ task automatic test_expire();
   expect_result("end after the sweep", end_id, 0, dest_of(0, 0, 1), EDIT_STRIP, REASON_ACCEPT);
   read_bucket(bucket_of(key), data);
   check(flags_of_key(data, key) == 6'b100010, "end token inserts seen_a and delivered");
+
+  // Count a second copy on B as multi although its entry expired between its two tokens
+  $display("cycle %0d: second copy on B whose entry expires after its head token", cycle);
+  set_config(1, 0);
+  key = random_key();
+  while ((cycle - ready_cycle) % longint'(UNIT) > 100) wait_cycles(1);
+  frame = default_frame(1, key);
+  run_frame(frame, head_id, end_id);
+  frame.end_at = int'(UNIT) + 200;
+  send_frame(frame, head_id, end_id);
+  wait_idle();
+  expect_result("second copy on B, head", head_id, 0, '0, EDIT_NONE, REASON_DUPLICATE);
+  expect_result("second copy on B, end", end_id, 0, dest_of(0, 0, 1), EDIT_STRIP, REASON_ACCEPT);
+  check(result_of(end_id).events.multi, "B copy seen on B before counts multi");
   set_config(FORGET_TIME_RESET, 0);
 endtask
 
