@@ -312,6 +312,7 @@ package dmp_hsr_model_pkg;
     longint flush_cycle;
     bit flush_written_now;
     bit [FORGET_W-1:0] forget_decided;
+    bit untagged_decided;
 
     // Host table read and the maintenance slot that carries it
     bit read_pending;
@@ -565,12 +566,15 @@ package dmp_hsr_model_pkg;
           !sample.pslverr && sample.paddr == REG_TABLE_CMD && sample.pwdata[17] &&
           !sample.pwdata[16];
 
-      // A FORGET_TIME write whose access cycle is this one or the next is in force in the
-      // decision cycle of this slot, two cycles later
+      // A FORGET_TIME or OPTIONS write whose access cycle is this one or the next is in force
+      // in the decision cycle of this slot, two cycles later
       forget_decided = regs.forget_time;
       if (sample.psel && sample.pwrite && sample.paddr == REG_FORGET_TIME && sample.pstrb == 4'hF &&
           sample.pwdata[APB_DATA_W-1:FORGET_W] == '0)
         forget_decided = sample.pwdata[FORGET_W-1:0];
+      untagged_decided = regs.untagged_deliver;
+      if (sample.psel && sample.pwrite && sample.paddr == REG_OPTIONS && sample.pstrb == 4'hF)
+        untagged_decided = sample.pwdata[4];
       decide_tokens(cycle);
       if (flush_active && cycle >= flush_cycle + FLUSH_CYCLES) begin
         flush_active = 1'b0;
@@ -1031,7 +1035,7 @@ package dmp_hsr_model_pkg;
 
       // Untagged frames
       if (!frame.hsr_tagged) begin
-        dest.to_i = frame.link_local() || regs.untagged_deliver;
+        dest.to_i = frame.link_local() || untagged_decided;
         expect_end(cycle, frame, dest, EDIT_NONE,
                    frame.link_local() ? REASON_LINK_LOCAL : REASON_UNTAGGED, '0);
         return;
