@@ -167,8 +167,9 @@ forward.
 
 Ages are not counted. Once per period any entry can pass the forget time,
 but never ahead of an older entry in its bucket. An expired entry never
-matches a lookup. An insert takes a free way, else an expired way, else the
-older way, and a sweep clears every expired entry of its bucket.
+matches a lookup. An insert takes the expired way of its own key, else a
+free way, else an expired way, else the older way, and a sweep clears every
+expired entry of its bucket.
 
 The model keeps no copy of the read data. A read whose bucket is written in
 the next cycle is marked stale, and a decision that uses it is an error. Every decision, host reads included,
@@ -242,9 +243,11 @@ The rules in the next section show which of them the models need.
   can have made it.
 * An expired entry never matches, whether or not the sweeper has reached
   it. A copy that comes after the forget time is a first copy, and the
-  duplicate window does not depend on the sweep position. Until the sweep
-  clears it, an expired entry can sit in the same bucket as a live entry
-  of the same key, and a take-back or a hit finds only the live one. (The
+  duplicate window does not depend on the sweep position. A key that is
+  inserted again takes the way of its own expired entry, so a bucket never
+  holds two entries of one key, and a change of ``FORGET_TIME`` cannot make
+  a second one match. The pipeline model inserts the same way, and its
+  expiry is one-way, so it does not model a raise of ``FORGET_TIME``. (The
   pipeline model also passed with expired entries matching until the sweep,
   but then the window depends on the sweep position.)
 * A head token that issues after the end token of its own frame changes no

@@ -176,11 +176,19 @@ begin
   return false;
 end;
 
--- Insert into a free way, else an expired way, else the oldest
+-- Insert into the expired way of the same key, else a free way, else an
+-- expired way, else the oldest
 procedure insert(var data: bucket_data_t; bucket: bucket_t; key: key_t; var way: way_t);
 var chosen: boolean;
 begin
   chosen := false;
+  for candidate: way_t do
+    if !chosen & !is_free(data[candidate]) & expired[bucket][candidate] &
+       data[candidate].key = key then
+      way := candidate;
+      chosen := true;
+    end;
+  end;
   for candidate: way_t do
     if !chosen & is_free(data[candidate]) then
       way := candidate;
