@@ -552,7 +552,9 @@ w + 1,029 see ``IRQ_STATUS.FLUSH_DONE``.
 
 A write of ``ENABLE`` = 0 that leaves the other ``CTRL`` fields as they are
 is always accepted. A token whose starting beat (the SeqNr beat or
-``tap_tlast``) came with ``ENABLE`` = 1 finishes as an enabled token.
+``tap_tlast``) came with ``ENABLE`` = 1 finishes as an enabled token,
+unless its slot comes at or after an accepted ``FLUSH`` write (see
+"Ordering").
 
 Counters
 ~~~~~~~~
