@@ -803,7 +803,7 @@ package dmp_hsr_model_pkg;
     // Own SeqNr of a frame that gets no new one
     function bit [SEQ_W-1:0] own_seq(dmp_hsr_model_frame frame, bit prp);
       if (!prp && frame.tag_complete) return frame.tag_seq;
-      if (prp && frame.port != PORT_I && frame.trailer_good) return frame.trailer_seq;
+      if (prp && frame.trailer_good) return frame.trailer_seq;
       return '0;
     endfunction
 

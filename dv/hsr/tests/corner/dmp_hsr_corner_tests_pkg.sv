@@ -40,6 +40,7 @@ package dmp_hsr_corner_tests_pkg;
   `include "hsr_corner_lost_descriptors.svh"
   `include "hsr_corner_forget_raise.svh"
   `include "hsr_corner_options_timing.svh"
+  `include "hsr_corner_interlink_seq.svh"
 
   function automatic dmp_hsr_corner_test create_corner_test(string name, dmp_hsr_env env);
     case (name)
@@ -157,6 +158,10 @@ package dmp_hsr_corner_tests_pkg;
       end
       "hsr_corner_options_timing": begin
         hsr_corner_options_timing test = new(env, name);
+        return test;
+      end
+      "hsr_corner_interlink_seq": begin
+        hsr_corner_interlink_seq test = new(env, name);
         return test;
       end
       default: return null;
