@@ -120,9 +120,6 @@ specification, and none of them has been seen to disagree with the RTL.
    * - Edit of an end verdict that forwards to the other ring port but does
        not deliver
      - Edit 0, because there is no copy to I to strip
-   * - ``CntMultiA`` of a good end token whose entry left the table after
-       its head token found ``seen_a`` already set
-     - Counted, since ``seen_a`` was set by an earlier frame
    * - With ``FCS_PRESENT`` set, whether FCS octets count as arrived for the
        six DA octets and for the HSR EtherType at octet 13 + V
      - They count, because header fields are read from the octets on the tap
@@ -131,6 +128,13 @@ A token whose slot comes in the access cycle of an accepted ``FLUSH`` write or
 later is handled as disabled, and a token whose slot comes earlier is decided
 as usual. The model follows the interface specification here, which states
 this rule in its Ordering section.
+
+A good HSR end token whose head token decided counts ``CntMultiA`` when that
+head token found ``seen_a`` already set, also when the entry expired or was
+replaced between the two tokens and the end token inserts it again. The HSR
+mode section of the interface specification counts a copy as multi when
+``seen_a`` was set by an earlier frame from A, and the head token's outcome
+holds exactly that, so the model and the RTL both take it from there.
 
 Tests of the top-level bench
 ----------------------------
@@ -273,6 +277,21 @@ behaviour in every test, so the table lists only what each test adds.
        lowest first, a late copy taking back its own expired way, a free way
        left by a take-back chosen before expired ways, and the counts of the
        next sweeper visit
+   * - ``hsr_top_random_limits``
+     - Six phases of random traffic in HSR with and without cut-through and
+       in PRP, with and without the FCS, in which nearly half the frames on
+       every port are 4,086 to 4,104 octets long and others reach 6,000, with
+       good and wrong LSDU sizes. Bursts of short frames on A, B and I break
+       the tap rule, and the test checks that descriptors were lost at every
+       phase of the period and that the model counted exactly the overruns
+       that the bursts planned
+   * - ``hsr_top_random_forget``
+     - Random traffic in HSR and PRP over 36 keys of 12 buckets, with copies
+       up to 20,000 cycles apart, repeated copies, own frames coming back and
+       buckets filled on A, while ``FORGET_TIME`` is written between 0 and
+       32,767, sometimes in runs of writes 10 to 38 cycles apart. Host reads
+       of the pool buckets run alongside, and the test requires inserts into
+       expired ways, evictions, sweeps and take-backs
 
 Tests of the corner-case bench
 ------------------------------
@@ -414,6 +433,45 @@ them held.
        for their slots at once for the 18-octet runts that come together and
        for the frames from I that end 4 to 11 cycles before that slot. The
        table is read back at the end
+   * - ``hsr_corner_long_frames``
+     - Frames of 4,094 to 4,100 and 4,200 octets on A and B, with and
+       without VLAN tag and FCS, in HSR and PRP. Both copies of one key carry
+       the LSDU size that N, saturated at 4,095, gives and those of the next
+       key a wrong one, and a frame from I beside each pair must get the LSDU
+       size N + 6 - 14 - V modulo 4,096. A 4,096-octet frame with FCS on A
+       must be accepted
+   * - ``hsr_corner_lost_descriptors``
+     - Six patterns of frames of 1 to 40 octets on A and on B at every phase
+       of the period, in which head, end or both descriptors are lost to the
+       tap rule. Lost verdicts must be missing, a lost head lets the end
+       token forward, a runt whose end token goes first gets
+       ``FRAME_ENDED``, and the overrun counters must match the plan
+   * - ``hsr_corner_forget_raise``
+     - One key twice on A at ``FORGET_TIME`` 0 and then its copy on B after
+       a raise to 1,000, and five keys of one bucket in HSR and PRP while
+       the forget time is lowered and raised. Each key must be held in one
+       way with the flags worked by hand, and ``CntUniqueA`` must count the
+       three replaced entries
+   * - ``hsr_corner_options_timing``
+     - An untagged frame on A and on B in HSR with an
+       ``OPTIONS.UNTAGGED_DELIVER`` write whose access cycle is 1 cycle
+       before to 2 cycles after the end slot, in both directions. The verdict
+       must take the new value for a write up to 1 cycle after the slot and
+       the old one for a write 2 cycles after it
+   * - ``hsr_corner_interlink_seq``
+     - Frames from I that take no new SeqNr, in HSR and PRP: link-local,
+       with a MAC error and while disabled. ``verdict_end_seq`` must carry
+       the SeqNr of a complete HSR tag in HSR mode and of a good trailer in
+       PRP mode, and 0 for the other mode's field
+
+Tests of the unit benches
+-------------------------
+
+The parser and the duplicate table have unit benches of their own
+(``hsr_parser``, ``hsr_table`` and ``hsr_table_wrap``), each with a reference
+of its unit. You find their tests in the Verification sections of the Parser
+and Duplicate table microarchitecture documents, among them
+``hsr_parser_long`` and ``table_forget_raise``.
 
 Cover points
 ------------
