@@ -34,23 +34,21 @@ Targets and sign-off steps
   ALARM by at most one cycle (12.5 ns) later against the 512 ns grace, so no
   alarm becomes early, but the specification, the reference model and the
   sweeper tests must follow it, and it has not been made.
-* The event queue layout is not signed off yet. Its fourth attempt (``make
-  pnr PNR_TOP=dmp_event_queue``) was routed with 0 DRC and +0.055 ns hold
-  but missed setup by 0.17 ns at the slow corner from ``sup_queue_valid``
-  into ``stage_record_q``. That path had half the period under the unit
-  budget and carried about 2 ns of hold buffers, because the minimum input
-  delay of 0.3 ns left out the clock latency of the driving flop in
-  supervision. The queue now registers the records at its input, so the
-  boundary is flop to flop and in the flop row of the budget, and a port
-  driven from supervision starts after supervision's own clock insertion
-  delay. The fifth attempt, on that RTL, had +0.03 ns setup on the
-  ``queue_regs_head`` outputs after global routing and its repair, and was
-  ended in the third pass of detailed routing (4,957 violations after the
-  second), before sign-off. The supervision layout under the same budgets,
-  which now has 2.25 ns for its record outputs, had +0.17 ns setup after
-  global routing and was ended in its second pass. A restart of both from
-  their global routing results was ended too, to leave the machine to the
-  whole-design placement. Both layouts are still to be run to the end.
+* The unit layouts were run once under the current constraints, in which
+  ``rst_n`` of a unit has the budget of a flop output and the recovery and
+  removal checks time its release. The frame parser, the slot scheduler, the
+  verdict stage and the three transparent-clock units that were signed off before (receive
+  stamper, step detector, corrector) were routed and met every check
+  (Timing, Reset release in the unit layouts). The match table, the event
+  queue, supervision, the register block and the state stage had positive setup, hold,
+  recovery and removal slack after global routing, with wires estimated,
+  but their runs were ended in detailed routing, with 0 (state stage) to
+  20,858 violations left, because the time for the runs was over. Their earlier
+  sign-offs had ``rst_n`` unconstrained and no longer stand, and the event
+  queue and supervision have never been signed off under their current
+  budgets. Each is still to be run to the end (``make pnr PNR_TOP=<unit>``).
+  Eleven layouts shared one machine of 8 cores, and detailed routing took
+  more than an hour for each of these five.
 * The state stage needs a core utilization of 20 percent and a placement
   density of 0.45 (``PNR_UTILIZATION``, ``PNR_DENSITY``) to route around its
   six SRAM macros. At the default of 40 percent global routing stopped on
@@ -91,25 +89,46 @@ Weaknesses
   specification bounds the increment and set cycles of the counters,
   ``TAP_OVERRUN`` and ``QUEUE_OVERFLOW`` only by a window.
 * No test wraps a 32-bit counter, which would take about 4 billion verdicts.
+* ``dv/mutants/run.sh`` and ``dv/formal/run.sh`` write under ``build/``
+  whatever ``DMP_BUILD`` says, so two runs of either cannot share one tree.
 
 HSR/PRP engine
 --------------
 
 * The layout of the whole HSR/PRP engine (``make pnr PNR_TOP=dmp_hsr_top``)
-  is not signed off, and release 1.0 of the engine is not marked for this
-  reason. Two attempts with the flow's macro placer (``PNR_UTILIZATION=25
-  PNR_DENSITY=0.5``) routed globally without overflow and were stopped in
-  detailed routing, the first with 37,209 violations after its first pass,
-  nearly all Metal2 shorts and spacing. The third attempt has the macro-row
-  floorplan of the match table, a band density of 0.4 and a quarter of
-  every layer kept for the detailed router. It routed globally without
-  overflow with +0.44 ns setup and +0.20 ns hold after its repair, and its
-  detailed routing ended with 0 violations after five passes (18,639 after
-  the first, nearly all Metal2 spacing faults and shorts). The run was then
-  ended in antenna repair, before it wrote its routed result, so extraction
-  and the sign-off check were not reached and the layout is not judged. Its tightest path, ``pwdata`` to
-  ``pslverr`` through about 1.75 ns of hold buffers, had +0.44 ns of setup
-  slack with estimated wires.
+  has not been run on the current RTL, which counts tap octets in 13 bits,
+  pairs a head with the end of its own frame and inserts a key into the way
+  of its own expired entry. It is not signed off, and release 1.0 of the
+  engine is not marked for this reason. The last layout, on the RTL before
+  these changes and on the macro-row floorplan, ended detailed routing with
+  0 violations and was ended in antenna repair, before extraction and the
+  sign-off check. ``make synth SYNTH_TOP=dmp_hsr_top`` and ``make gates
+  GATES_TOP=dmp_hsr_top`` were run on the current RTL.
+* The Murphi pipeline model expires an entry once and for all, so it has no
+  raise of ``FORGET_TIME``. One entry per key after such a raise is checked
+  by the bound assertions ``a_one_entry_per_key`` and
+  ``a_write_one_entry_per_key`` in simulation only, and by
+  ``hsr_corner_forget_raise``, ``hsr_top_random_forget`` and the table
+  bench. The forwarding proof does not state it.
+* The duplicate table pairs a head outcome with its end token by the
+  one-bit ``frame_parity`` of the port. This holds because a later frame of
+  the same parity cannot have its head token taken before the end token of
+  the earlier one. That argument is not asserted or proved on its own. The
+  scheduler checker numbers the head descriptors of each port and checks
+  that an end pairs with its own head.
+* The specification gives no N for a frame of fewer than 4 octets on the
+  tap with ``FCS_PRESENT`` set. The random test ``hsr_top_random_limits``
+  keeps such frames only where their end descriptor is lost.
+* With ``FCS_PRESENT`` set, a runt whose SeqNr octets are its FCS octets
+  on the tap is taken by the model as a frame with a complete HSR tag, and
+  ``verdict_end_seq`` then carries those octets. The rule that a frame that
+  ends inside its SeqNr has none does not settle whether the FCS counts
+  there.
+* Unit budgets are not met inside the engine. Synthesized alone under the
+  unit budgets, the scheduler misses by about 1 ns on its combinational path
+  from ``table_units_ready`` to ``sched_regs_read_taken``. The engine is laid
+  out whole, so no unit budget applies, and the path meets setup in ``make
+  synth SYNTH_TOP=dmp_hsr_top``.
 * The age stamp wrap is simulated at stamp units of 8 and 16 cycles
   (benches ``hsr_table_wrap`` and ``hsr_top_wrap``), not at the default of
   4,096 cycles, whose wrap takes 268 million cycles.

@@ -533,6 +533,69 @@ flops hang on the same tree.
 Both scheduler attempts were laid out before the token register, and the
 descriptor copy that held the 2,512 hold paths is gone from the RTL since.
 
+Reset release in the unit layouts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every attempt in the table above was laid out with ``rst_n`` of the unit as
+a false path, so none of them timed the release of the reset. Under the
+current constraints (Constraints, ``rst_n`` of a unit) the signed-off units
+of Durant-MAP and of the transparent-clock engine were laid out once more,
+all from one commit and side by side on one machine. Recovery is the worst
+slack of the ``asynchronous`` group at the slow corner and removal the worst
+at the fast corner, both with extracted parasitics where the unit was routed.
+A unit whose run was ended before sign-off gives its figures after global
+routing, with wires estimated, and is not signed off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Result with ``rst_n`` at the flop budget
+   * - ``dmp_frame_parser``
+     - Met: 6,796 cells without fill, every net routed, 0 DRC, +1.14 ns setup,
+       +0.19 ns hold, recovery +6.77 ns, removal +0.54 ns
+   * - ``dmp_slot_scheduler``
+     - Met: 7,560 cells without fill, every net routed, 0 DRC, +0.95 ns setup,
+       +0.20 ns hold, recovery +8.25 ns, removal +0.35 ns
+   * - ``dmp_match_table``
+     - Not finished. After global routing +0.14 ns setup (the
+       ``table_rmw_token_s3`` outputs), +0.20 ns hold, recovery +8.06 ns,
+       removal +0.52 ns. Detailed routing left 20,858 violations after its
+       first pass and was ended in its second
+   * - ``dmp_event_queue``
+     - Not finished. After global routing +0.05 ns setup (the
+       ``queue_regs_level`` outputs), +0.20 ns hold, recovery +6.13 ns, removal
+       +0.52 ns. Detailed routing left 12,606 violations after its first pass
+       and was ended in its second
+   * - ``dmp_state_rmw``
+     - Not finished. After global routing +0.96 ns setup, +0.20 ns hold,
+       recovery +7.09 ns, removal +0.47 ns. Detailed routing reached 0
+       violations, and the run was ended in the routing that follows antenna
+       repair
+   * - ``dmp_supervision``
+     - Not finished. After global routing +0.25 ns setup (``tod_s8`` to
+       ``sup_queue_record``), +0.20 ns hold, recovery +5.78 ns, removal +0.35
+       ns. Detailed routing left 3,606 violations after its third pass and was
+       ended in its fourth
+   * - ``dmp_verdict``
+     - Met: 12,269 cells without fill, every net routed, 0 DRC, +0.77 ns setup,
+       +0.17 ns hold, recovery +6.09 ns, removal +0.50 ns
+   * - ``dmp_regs``
+     - Not finished. After global routing +0.40 ns setup (``psel`` to
+       ``regs_units_count_clear``), +0.20 ns hold, recovery +6.30 ns, removal
+       +0.45 ns. Detailed routing left 3,682 violations after its third pass
+       and was ended in its fourth
+   * - ``dmp_tc_rx_stamp``
+     - Met: 2,272 cells without fill, every net routed, 0 DRC, +3.41 ns setup,
+       +0.19 ns hold, recovery +8.20 ns, removal +0.33 ns
+   * - ``dmp_tc_step_detect``
+     - Met: 1,752 cells without fill, every net routed, 0 DRC, +2.98 ns setup,
+       +0.19 ns hold, recovery +9.72 ns, removal +0.28 ns
+   * - ``dmp_tc_corrector``
+     - Met: 10,138 cells without fill, every net routed, 0 DRC, +1.69 ns setup,
+       +0.17 ns hold, recovery +6.29 ns, removal +0.48 ns
+
 Macro rows of the match table and the event queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

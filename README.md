@@ -86,14 +86,14 @@ customer's figures.
 | Whole design at 80 MHz, before layout | no negative setup slack | +2.79 ns worst setup slack (slow corner, `tod_ns` into the QUEUE_AGE head age), 102,084 cells, 22 SRAM macros, 1.97 mm² logic, 3.24 mm² macros | `make synth` |
 | Whole design after placement | no negative setup slack | not met: -0.72 ns after global placement alone (synthesis gate sizes) and -0.02 ns after the flow's resizing, detailed placement and setup repair, both on `tod_ns` into the sweeper's deadline compare. Every one of the 73 unit pairs met at both stages (worst +0.57 ns and +1.40 ns). The tap inputs, -1.45 ns before the input register, are no longer among the worst paths | `make pnr PNR_TOP=dmp_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_top PNR_STAGE=place_repair_timing` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset, `ready` at r + 1,026, `top_smoke` passes with L of 23 cycles and 24 verdicts, on the 195,595-cell netlist of the RTL with the registered taps and records | `make gates` |
-| Frame parser layout at 80 MHz | routed, no DRC, no negative slack | with the tap input register: 5,543 cells after synthesis (6,775 without fill), +1.13 ns setup (outputs, slow corner), +6.63 ns on the tap inputs, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
-| State stage layout at 80 MHz | routed, no DRC, no negative slack | 9,345 cells, +1.59 ns setup, +0.08 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
-| Supervision layout at 80 MHz | routed, no DRC, no negative slack | 6,815 cells, +3.34 ns setup, +0.02 ns hold, 0 DRC, every net routed, under the earlier half-period budget of its record outputs. Under the flop budget of those outputs a new layout had +0.17 ns setup (`tod_s8` to `sup_queue_record`) after global routing and was ended in detailed routing | `make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
-| Register block layout at 80 MHz | routed, no DRC, no negative slack | 5,552 cells, +0.15 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_regs` |
-| Verdict stage layout at 80 MHz | routed, no DRC, no negative slack | +1.84 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_verdict` |
-| Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | 7,552 cells, +1.01 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_slot_scheduler` |
-| Match table layout at 80 MHz | routed, no DRC, no negative slack | 19,615 cells, +0.59 ns setup, +0.20 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_match_table` |
-| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not met yet. The fourth attempt was routed with 0 DRC and +0.055 ns hold but had -0.17 ns setup from `sup_queue_valid` into the staging records. The fifth, with the records registered at the queue's input, had +0.03 ns setup (the `queue_regs_head` outputs) after global routing but was ended in the third pass of detailed routing (4,957 violations after the second), so it has no sign-off figures | `make pnr PNR_TOP=dmp_event_queue` |
+| Frame parser layout at 80 MHz | routed, no DRC, no negative slack | 6,796 cells without fill, +1.14 ns setup, +0.19 ns hold, recovery +6.77 ns and removal +0.54 ns with `rst_n` at the flop budget, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_frame_parser` |
+| State stage layout at 80 MHz | routed, no DRC, no negative slack | not signed off with `rst_n` at the flop budget. After global routing, with estimated wires, +0.96 ns setup, +0.20 ns hold, recovery +7.09 ns and removal +0.47 ns. Detailed routing reached 0 violations and its run was ended in the routing after antenna repair | `make pnr PNR_TOP=dmp_state_rmw PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
+| Supervision layout at 80 MHz | routed, no DRC, no negative slack | not signed off with `rst_n` at the flop budget. After global routing, with estimated wires, +0.25 ns setup (`tod_s8` to `sup_queue_record`), +0.20 ns hold, recovery +5.78 ns and removal +0.35 ns. Detailed routing left 3,606 violations after its third pass and was ended in its fourth | `make pnr PNR_TOP=dmp_supervision PNR_UTILIZATION=20 PNR_DENSITY=0.45` |
+| Register block layout at 80 MHz | routed, no DRC, no negative slack | not signed off with `rst_n` at the flop budget. After global routing, with estimated wires, +0.40 ns setup (`psel` to `regs_units_count_clear`), +0.20 ns hold, recovery +6.30 ns and removal +0.45 ns. Detailed routing left 3,682 violations after its third pass and was ended in its fourth | `make pnr PNR_TOP=dmp_regs` |
+| Verdict stage layout at 80 MHz | routed, no DRC, no negative slack | 12,269 cells without fill, +0.77 ns setup, +0.17 ns hold, recovery +6.09 ns and removal +0.50 ns with `rst_n` at the flop budget, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_verdict` |
+| Slot scheduler layout at 80 MHz | routed, no DRC, no negative slack | 7,560 cells without fill, +0.95 ns setup, +0.20 ns hold, recovery +8.25 ns and removal +0.35 ns with `rst_n` at the flop budget, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_slot_scheduler` |
+| Match table layout at 80 MHz | routed, no DRC, no negative slack | not signed off with `rst_n` at the flop budget. After global routing, with estimated wires, +0.14 ns setup (the `table_rmw_token_s3` outputs), +0.20 ns hold, recovery +8.06 ns and removal +0.52 ns. Detailed routing left 20,858 violations after its first pass and was ended in its second | `make pnr PNR_TOP=dmp_match_table` |
+| Event queue layout at 80 MHz | routed, no DRC, no negative slack | not signed off with `rst_n` at the flop budget. After global routing, with estimated wires, +0.05 ns setup (the `queue_regs_level` outputs), +0.20 ns hold, recovery +6.13 ns and removal +0.52 ns. Detailed routing left 12,606 violations after its first pass and was ended in its second | `make pnr PNR_TOP=dmp_event_queue` |
 
 Layout figures are with extracted parasitics at both corners. `make synth`
 times the netlist without wires. The whole design is past the size at which
@@ -103,14 +103,15 @@ budgeted so that the two ends of every path between units add up to one
 period (`doc/timing.rst`, Unit boundaries).
 
 Release 1.0 is not marked. Its sign-off needs every unit routed with no DRC
-violation and no negative slack, and the whole design placed without negative
-setup slack. Three steps hold it back. The event queue, which now registers
-the supervision records at its input, and supervision, whose record outputs
-now have the flop budget, have not been laid out to the end on these budgets.
-Their runs reached detailed routing and were ended there. The whole design
+violation and no negative slack, the release of the reset included, and the
+whole design placed without negative setup slack. Since a unit's `rst_n`
+has the budget of a flop output, so that every unit layout times the reset
+release, the match table, the event queue, supervision, the register
+block and the state stage have not been routed to the end. Their runs met every check after
+global routing and were ended in detailed routing. The whole design also
 misses setup by 0.02 ns after placement and repair, on `tod_ns` into the
 sweeper's deadline compare, and the RTL fix for it is not made yet.
-`doc/known_issues.rst` lists each with its fix.
+`doc/known_issues.rst` lists each.
 
 The state stage and supervision are laid out at 20 percent core utilization
 and a placement density of 0.45 (`PNR_UTILIZATION=20 PNR_DENSITY=0.45`) to
@@ -165,13 +166,13 @@ table rules, ordering, registers and reset.
 | Own frames removed when their ring copies return within 100 us | all | 33,734 of 33,734 | `make test` (`hsr_corner/hsr_corner_duplicate_target`) |
 | Verdicts, table contents and counters against the reference model | equal | equal in every top and corner test, and 0 differences against tshark's HSR and PRP dissectors | `make test` (`hsr_top/*`, `hsr_corner/*`) |
 | Host table reads back to back for longer than one wrap of the age stamp, frames expiring | no first copy discarded, table and verdicts equal to the model | 44,912 reads and 45,615 sweeps over 1,087,323 cycles, `CntDuplicateB` 0, table words, verdicts and counters equal to the model | `make test` (`hsr_top_wrap/hsr_top_read_wrap`) |
-| RTL line and branch coverage, cover points | 90%, every cover point | 888 of 888 lines and 425 of 425 branches of `rtl/hsr/`, 309 of 309 cover points (247 watching the RTL in the bound checkers, 62 from the model), no exclusion | `make coverage` |
+| RTL line and branch coverage, cover points | 90%, every cover point | 900 of 900 lines and 436 of 436 branches of `rtl/hsr/`, 309 of 309 cover points (247 watching the RTL in the bound checkers, 62 from the model), no exclusion | `make coverage` |
 | Mutants | 30, every one killed or at most 2 waived | all 30 rows in CI: 26 killed, 2 proved equivalent by eqy (`m040`, `m057`), 2 waived as equivalent without a proof (`m041`, `m055`). Three rows left with their lines (two dead lines removed, one moved to a new unit) and three were drawn in their place. `m065` was killed in a run of its row after its test changed | `make mutants MUTANT_PROOFS=1` (HSR/PRP units) |
 | Same-bucket forwarding and slot determinism | proved | forwarding proved by k-induction at depth 12 with 4 buckets, slot determinism by k-induction at depth 24 | `make formal` |
-| Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 7.7 and 4.0 million states (pipeline with and without cut-through), every broken variant caught | `make model-hsr` |
-| Whole engine at 80 MHz, before layout | no negative setup slack | +3.38 ns worst setup slack (slow corner, APB `pwdata` to `pslverr`), +6.81 ns between flops, 27,732 cells, 6 SRAM macros, 0.51 mm² logic, 1.58 mm² macros | `make synth SYNTH_TOP=dmp_hsr_top` |
-| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset (15,048 checks, 0 errors over 1,080 cycles), `ready` at r + 1,026, `hsr_top_smoke` passes on the 32,612-cell netlist before its buffer trees are rebuilt | `make gates GATES_TOP=dmp_hsr_top` |
-| Whole engine layout at 80 MHz | routed, no DRC, no negative slack | not finished: macro rows, 32,520 cells, global routing without overflow, +0.44 ns setup and +0.20 ns hold after its repair (estimated wires), detailed routing ended with 0 violations after five passes (18,639 after its first). The run was ended in antenna repair, before it wrote its routed result, so extraction and the sign-off check were not reached | `make pnr PNR_TOP=dmp_hsr_top` |
+| Murphi message and table pipeline models | no error | no error, 3.7 million states (messages), 5.5 and 3.1 million states (pipeline with and without cut-through, inserting into the expired way of the same key first), every broken variant caught | `make model-hsr` |
+| Whole engine at 80 MHz, before layout | no negative setup slack | +3.34 ns worst setup slack (slow corner, APB `pwdata` to `pslverr`), +7.48 ns between flops, 27,980 cells, 6 SRAM macros, 0.51 mm² logic, 1.58 mm² macros | `make synth SYNTH_TOP=dmp_hsr_top` |
+| Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | every control output known from two cycles after reset (15,048 checks, 0 errors over 1,080 cycles), `ready` at r + 1,026, `hsr_top_smoke` passes on the 32,938-cell netlist before its buffer trees are rebuilt | `make gates GATES_TOP=dmp_hsr_top` |
+| Whole engine layout at 80 MHz | routed, no DRC, no negative slack | not run on the current RTL | `make pnr PNR_TOP=dmp_hsr_top` |
 
 The engine's layout is not signed off, so its release 1.0 is not marked.
 Two attempts with the flow's macro placer (`make pnr PNR_TOP=dmp_hsr_top
@@ -241,12 +242,12 @@ ports, MAC contract, formats, correction rules, registers and reset.
 | Corrector octets, beats, context and bound, capture drain | proved, a bounded proof with its depth | beat count, framing, octets outside the windows and the first-beat context of the correction stage proved without a bound (k-induction at depth 4) with free gaps and stalls, at frames of up to 24 beats (32 for the context). The hold bound to depth 21 with free gaps and stalls and 40 with a busy stream. Capture drain in order and without loss to depth 12 | `make formal` |
 | Whole engine at 80 MHz, before layout | no negative setup slack | +3.45 ns worst setup slack (slow corner, `rx_offset` into the receive stamper's `frame_delay_q`), +6.55 ns between flops, 95,464 cells with 17,789 flops, 4 SRAM macros, 1.86 mm² logic, 0.95 mm² macros | `make synth SYNTH_TOP=dmp_tc_top` |
 | Synthesized netlist from X, and one top-level test | control outputs known after reset, test passes | 1,383 checks over 97 cycles without error, every control output known from two cycles after reset, `ready` at r + 2, the null abort beats taken by the MACs. `tc_top_smoke` passes with 17 frames equal to the model (5 corrected) and 0 tshark differences, on the netlist of `make synth` above | `make gates GATES_TOP=dmp_tc_top` |
-| Receive stamper layout at 80 MHz | routed, no DRC, no negative slack | 2,282 cells, +3.32 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_rx_stamp` |
-| Register block layout at 80 MHz | routed, no DRC, no negative slack | not met. The first layout had +0.06 ns setup after global routing, from `psel` through a hold buffer and the access checks to `regs_queue_pop`, and its detailed routing left 5,324 violations after two passes and had not ended. The second, spread at a density of 0.45 with routing room and a setup margin, had -0.14 ns on the same path from `pstrb` after global routing and 8,323 violations after its first detailed routing pass | `make pnr PNR_TOP=dmp_tc_regs` | `make pnr PNR_TOP=dmp_tc_regs` |
-| Step detector layout at 80 MHz | routed, no DRC, no negative slack | 1,752 cells, +2.98 ns setup, +0.19 ns hold, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_step_detect` |
+| Receive stamper layout at 80 MHz | routed, no DRC, no negative slack | 2,272 cells without fill, +3.41 ns setup, +0.19 ns hold, recovery +8.20 ns and removal +0.33 ns with `rst_n` at the flop budget, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_rx_stamp` |
+| Register block layout at 80 MHz | routed, no DRC, no negative slack | not met. The first layout had +0.06 ns setup after global routing, from `psel` through a hold buffer and the access checks to `regs_queue_pop`, and its detailed routing left 5,324 violations after two passes and had not ended. The second, spread at a density of 0.45 with routing room and a setup margin, had -0.14 ns on the same path from `pstrb` after global routing and 8,323 violations after its first detailed routing pass. Not rerun with `rst_n` at the flop budget; these runs had `rst_n` unconstrained | `make pnr PNR_TOP=dmp_tc_regs` |
+| Step detector layout at 80 MHz | routed, no DRC, no negative slack | 1,752 cells without fill, +2.98 ns setup, +0.19 ns hold, recovery +9.72 ns and removal +0.28 ns with `rst_n` at the flop budget, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_step_detect` |
 | Whole engine after placement | no negative setup slack, every unit pair met | not met by 0.09 ns after global placement alone: -0.09 ns from `pstrb` into the register block's port latency registers (synthesis gate sizes), every one of the 79 unit pairs met (worst +2.61 ns). After the flow's resizing, detailed placement and setup repair +0.66 ns worst setup (`tod_ns` into the step detector), all 79 unit pairs met (worst +2.57 ns) | `make pnr PNR_TOP=dmp_tc_top PNR_STAGE=3_3_place_gp`, `make pnr PNR_TOP=dmp_tc_top PNR_STAGE=place_repair_timing` |
-| Corrector layout at 80 MHz | routed, no DRC, no negative slack | 10,137 cells, +1.88 ns setup, +0.19 ns hold with extracted parasitics, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_corrector` |
-| Capture queue layout at 80 MHz | routed, no DRC, no negative slack | not met by one DRC violation: 16,205 cells before fill, global routing without overflow, +0.37 ns setup and +0.18 ns hold after global routing (estimated wires), detailed routing stopped with one Metal3 spacing fault between the `clk` pin and its neighbour, so no figures with extracted parasitics | `make pnr PNR_TOP=dmp_tc_capture_queue` |
+| Corrector layout at 80 MHz | routed, no DRC, no negative slack | 10,138 cells without fill, +1.69 ns setup, +0.17 ns hold, recovery +6.29 ns and removal +0.48 ns with `rst_n` at the flop budget, 0 DRC, every net routed | `make pnr PNR_TOP=dmp_tc_corrector` |
+| Capture queue layout at 80 MHz | routed, no DRC, no negative slack | not met by one DRC violation: 16,205 cells before fill, global routing without overflow, +0.37 ns setup and +0.18 ns hold after global routing (estimated wires), detailed routing stopped with one Metal3 spacing fault between the `clk` pin and its neighbour, so no figures with extracted parasitics. Not rerun with `rst_n` at the flop budget; these runs had `rst_n` unconstrained | `make pnr PNR_TOP=dmp_tc_capture_queue` |
 
 Layout figures are with extracted parasitics at both corners, and placement
 figures with wires estimated from the placement. The whole engine is placed
